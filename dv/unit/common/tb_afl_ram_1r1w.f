@@ -1,0 +1,3 @@
+-f dv/unit/common/afl_common_sim.f
+dv/unit/common/tb_afl_ram_1r1w_size.sv
+dv/unit/common/tb_afl_ram_1r1w.sv
