@@ -1,7 +1,7 @@
 // Single-port RAM wrapper, read latency one clock
 //
 // Arrays of up to 4,096 bits are flops. Larger arrays are tiled from the
-// ASAP7 single-port macros, choosing the macro that wastes the fewest bits
+// ASAP7 single-port macros, choosing the macro with the fewest wasted bits plus a per-instance overhead
 // (ties go to the one needing fewer instances). The macro's output register
 // is the read register, so the wrapper adds no latency of its own.
 module afl_ram_sp #(
