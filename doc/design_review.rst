@@ -1,0 +1,118 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, working concrete cases through it. A second set
+of cases came later from reading the plan against the requirements. Each row
+gives the failing case, its severity, what we changed, and the test or run
+that covers it. A row whose test does not exist yet says so; those tests are
+also in the known issues.
+
+Tests are named as in ``dv/tests/tests.txt`` (top level) and by folder under
+``dv/unit/`` (unit testbenches).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Four 1:1 layers with their own EOTF and tone curves: copying a 1,025-entry tone curve one entry per cycle takes longer than a 512-cycle pass, so throughput drops to about 2 pixel-layers per clock.
+     - high
+     - Curve store eight entries wide, working sets written eight entries per clock and banked by entry index (at most 129 cycles per copy).
+     - Not written yet: needs the tone-map stages (throughput test with four tone-mapped layers).
+   * - 2
+     - Slot 0's tone curve changes between jobs; a working set still tagged "slot 0" skips the copy and the next job uses the old curve.
+     - high
+     - Working-set tags are cleared at every job start.
+     - Not written yet: needs the curve stores (back-to-back jobs changing only slot 0's curve).
+   * - 3
+     - One tracker entry per burst keeps only 1 or 2 KB in flight for 32Bx8 and 64Bx4 lines, far below the 16 bytes per clock an ARGB8 layer needs at 200 cycles of latency.
+     - high
+     - A tracker entry is a whole line with up to eight bursts, ID ``{0, entry, burst}``, 9-bit ``arid``, 8 KB in flight for every shape.
+     - ``dv/unit/rd_dma`` (every shape); AXI ID checker in every top-level test; per-shape bandwidth test not written yet.
+   * - 4
+     - With the set taken from the first word's bank, 128Bx2 and 64Bx4 lines reach only the even sets and two lines of one footprint can share a set, so a shape with one way waits on itself.
+     - high
+     - Per-shape set functions over all 16 sets, ``{way, word index XOR 1}`` placement for the upper half, at least one way per shape in use.
+     - ``dv/unit/cache`` exhaustive placement and footprint check; top-level job with one way for a shape not written yet.
+   * - 5
+     - An NV12 warp with 5-tap vertical chroma upsampling needs six or seven chroma rows per quad, but one footprint has five.
+     - high
+     - The geometry engine derives the chroma window from the upsampler's reach and issues as many chroma reads as needed.
+     - Not written yet: needs warp and YUV sources.
+   * - 6
+     - Multi-plane warps need two or three reads per quad, so NV12 warps run at 2.0 or 1.3 pixels per clock.
+     - medium
+     - Accepted; the rates are stated in the specification and the throughput target is for 1:1 and upscale.
+     - Not written yet: NV12 warp throughput test.
+   * - 7
+     - Fetching mesh points only two grid rows ahead leaves 32 to 128 cycles at small spacings and every pass starts without mesh data.
+     - medium
+     - Mesh reads run at least 256 cycles of walk ahead, and the next pass's first rows are fetched during the current pass.
+     - Not written yet: needs the mesh mode.
+   * - 8
+     - TNR with output flip or transpose receives the drain in output order, so its kept columns come from the wrong side.
+     - high
+     - TNR requires output flip and transpose off (configuration error TNR_CONFIG); rotation of a TNR job uses the slot's flip and transpose.
+     - ``dv/unit/frontend`` configuration checks; TNR test with input transpose not written yet.
+   * - 9
+     - An apron write still unissued at abort is dropped and the tile below waits forever for its B response.
+     - high
+     - A dropped write releases its waiters as if its B had come (fence completion); a job completes only when the pipeline and TNR are empty and every response has returned.
+     - ``dv/unit/wr_dma`` drop mode with fences; abort test with TNR on not written yet.
+   * - 10
+     - A 32Bx8 or 256Bx1 line at the bottom of an NV12 or P010 plane reads kilobytes past the buffer.
+     - high
+     - Fills are clipped to the plane's padded width and height; taps outside the source are clamped.
+     - Guard regions of the memory model in every top-level test; ``dv/unit/cache`` fill clipping.
+   * - 11
+     - A DECERR on job B's prefetched descriptor stops healthy job A, and B may run on garbage.
+     - high
+     - Descriptor and table reads carry their job; an error fails that job before it becomes active.
+     - ``desc_error_queued`` top-level test; ``dv/unit/frontend``.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 26 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 12
+     - Two slots with the same base, pitch, bytes per pixel and line shape but different padded widths share a surface id; the narrower one fetches an edge line in part, and the wider one then hits that line and reads words that were never fetched.
+     - high
+     - Surface ids also compare the padded width and height, so only planes with identical fetch limits share lines.
+     - ``dv/unit/frontend`` surface ids; ``dv/unit/cache`` shared-base case.
+   * - 13
+     - Abort or bus error after two of four passes of a tile: the last pass never comes, the half-composed tile never drains, and the job or the next one hangs.
+     - high
+     - The scheduler finishes every pass of the tile it has started, then stops at the tile boundary; completion waits for every started tile to drain.
+     - ``abort`` and ``bus_error_read`` top-level tests with several layers; ``dv/unit/sched``.
+   * - 14
+     - A plane at 0x80000F80 with 256Bx1 lines: the first line crosses 4 KB, and if it is split the two bursts share the ID ``{0, entry, row}``.
+     - high
+     - Line rows are split at 4 KB; the low three ID bits number the bursts of the line (at most eight).
+     - ``dv/unit/rd_dma`` 4 KB-straddling planes; AXI ID and 4 KB checkers in every top-level test.
+   * - 15
+     - Reset with a write burst half sent: the interconnect still expects the remaining beats and takes the next job's data for them; a read from before reset can come back afterwards.
+     - high
+     - The specification requires the integrator to reset the interconnect side of both AXI ports with the block; the testbench memory drops every outstanding transaction in reset; software aborts before a block-only reset.
+     - ``reset_traffic`` top-level test.
+   * - 16
+     - A prefetched job's configuration error is reported while the job before it still runs; the driver retires the wrong job.
+     - high
+     - Reports follow doorbell order, and LAST_STATUS carries the job's sequence number.
+     - ``desc_error_queued`` and ``config_errors`` top-level tests; ``dv/unit/frontend``.

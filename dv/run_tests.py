@@ -1,0 +1,176 @@
+#!/usr/bin/env python3
+"""Runs the unit and top-level tests in parallel and summarizes them.
+
+Test lists:
+  dv/unit/<unit>/tests.txt   one testbench per line: NAME [small] [verilator]
+                             (file list dv/unit/<unit>/NAME.f, top module NAME)
+  dv/tests/tests.txt         one run per line: NAME build=large|small seed=N
+                             [verilator] [random_init] [timeout=SECONDS] [+plusarg ...]
+  dv/known_failures.txt      ID REASON: failures listed here are reported but do not fail
+Simulator commands come from the environment (the Makefile sets them from tools/tools.mk):
+  SIM_CMD, SIM_RANDOM_INIT (with {seed}), VERILATOR_CMD.
+"""
+
+import concurrent.futures as cf
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+OUT = os.path.join(ROOT, "build", "test")
+SMALL_DEFINE = "+define+AFL_BUILD_SMALL"
+
+
+def env_cmd(name):
+    value = os.environ.get(name)
+    if not value:
+        sys.exit("run_tests: %s is not set (run through make)" % name)
+    return value
+
+
+def read_lines(path):
+    with open(path) as f:
+        for line in f:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                yield line
+
+
+def collect(selection):
+    runs = []
+    unit_root = os.path.join(ROOT, "dv", "unit")
+    for unit in sorted(os.listdir(unit_root)) if os.path.isdir(unit_root) else []:
+        listing = os.path.join(unit_root, unit, "tests.txt")
+        if not os.path.isfile(listing):
+            continue
+        for line in read_lines(listing):
+            words = line.split()
+            name = words[0]
+            flist = os.path.join("dv", "unit", unit, name + ".f")
+            builds = ["large"] + (["small"] if "small" in words[1:] else [])
+            for build in builds:
+                runs.append(dict(id="unit:%s:%s:%s" % (unit, name, build), kind="sim", flist=flist,
+                                 top=name, build=build, seed=1, plusargs=[], random_init=False, timeout=600))
+                if "verilator" in words[1:] and build == "large":
+                    runs.append(dict(id="unit:%s:%s:%s:verilator" % (unit, name, build), kind="verilator",
+                                     flist=flist, top=name, build=build, seed=1, plusargs=[],
+                                     random_init=False, timeout=900))
+    listing = os.path.join(ROOT, "dv", "tests", "tests.txt")
+    if os.path.isfile(listing):
+        for line in read_lines(listing):
+            words = line.split()
+            name = words[0]
+            opts = dict(w.split("=", 1) for w in words[1:] if "=" in w and not w.startswith("+"))
+            plusargs = [w for w in words[1:] if w.startswith("+")]
+            build = opts.get("build", "large")
+            seed = int(opts.get("seed", "1"))
+            flist = os.path.join("dv", "afl_tb_%s.f" % build)
+            base = dict(top="tb", build=build, seed=seed, plusargs=["+test=" + name] + plusargs,
+                        random_init="random_init" in words[1:], timeout=int(opts.get("timeout", "900")),
+                        flist=flist)
+            runs.append(dict(base, id="top:%s:%s:%d" % (name, build, seed), kind="sim"))
+            if "verilator" in words[1:]:
+                runs.append(dict(base, id="top:%s:%s:%d:verilator" % (name, build, seed), kind="verilator"))
+    if selection:
+        pattern = re.compile(selection)
+        runs = [r for r in runs if pattern.search(r["id"])]
+    return runs
+
+
+def command(run, workdir):
+    defines = [SMALL_DEFINE] if run["build"] == "small" else []
+    if run["kind"] == "sim":
+        cmd = shlex.split(env_cmd("SIM_CMD")) + defines + ["-f", run["flist"], "--top", run["top"],
+                                                          "--seed", str(run["seed"])]
+        if run["random_init"]:
+            cmd += shlex.split(env_cmd("SIM_RANDOM_INIT").format(seed=run["seed"]))
+        return [cmd + run["plusargs"]]
+    binary = os.path.join(workdir, "obj", "V" + run["top"])
+    build = shlex.split(env_cmd("VERILATOR_CMD")) + defines + [
+        "-f", run["flist"], "--top-module", run["top"], "--Mdir", os.path.join(workdir, "obj"),
+        "-o", "V" + run["top"]]
+    return [build, [binary, "+verilator+seed+%d" % run["seed"]] + run["plusargs"]]
+
+
+def execute(run):
+    workdir = os.path.join(OUT, run["id"].replace(":", "_"))
+    os.makedirs(workdir, exist_ok=True)
+    log_path = os.path.join(workdir, "log.txt")
+    start = time.time()
+    status = "PASS"
+    with open(log_path, "w") as log:
+        for cmd in command(run, workdir):
+            log.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
+            log.flush()
+            try:
+                proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=run["timeout"], env=dict(os.environ, TMPDIR="/tmp"))
+                rc = proc.returncode
+            except subprocess.TimeoutExpired:
+                log.write("\nwall-clock time-out after %d s\n" % run["timeout"])
+                rc = "timeout"
+            if rc != 0:
+                status = "FAIL (%s)" % ("time-out" if rc == "timeout" else "exit %s" % rc)
+                break
+    with open(log_path) as f:
+        text = f.read()
+    if status == "PASS":
+        # A run must say PASS and carry no error line, whatever its exit code
+        if not re.search(r"^\s*PASS\b", text, re.M) and "PASS" not in text:
+            status = "FAIL (no PASS line)"
+        elif re.search(r"^(ERROR|%Error|Error)", text, re.M):
+            status = "FAIL (error line)"
+    perf = re.findall(r"^PERF (\S+) (\S+)", text, re.M)
+    return run, status, time.time() - start, perf, log_path
+
+
+def main():
+    selection = sys.argv[1] if len(sys.argv) > 1 else ""
+    jobs = int(os.environ.get("JOBS", os.cpu_count() or 2))
+    known = {}
+    known_path = os.path.join(ROOT, "dv", "known_failures.txt")
+    if os.path.isfile(known_path):
+        for line in read_lines(known_path):
+            parts = line.split(None, 1)
+            known[parts[0]] = parts[1] if len(parts) > 1 else ""
+    runs = collect(selection)
+    if not runs:
+        sys.exit("run_tests: no tests selected")
+    os.makedirs(OUT, exist_ok=True)
+    results = []
+    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for run, status, seconds, perf, log in pool.map(execute, runs):
+            results.append((run, status, seconds, perf, log))
+            print("%-60s %-22s %6.1f s" % (run["id"], status, seconds), flush=True)
+    failed, expected, fixed = [], [], []
+    perf_lines = []
+    for run, status, seconds, perf, log in results:
+        for name, value in perf:
+            perf_lines.append("%s %s %s" % (run["id"], name, value))
+        if status == "PASS":
+            if run["id"] in known:
+                fixed.append(run["id"])
+        elif run["id"] in known:
+            expected.append((run["id"], known[run["id"]]))
+        else:
+            failed.append((run["id"], status, log))
+    with open(os.path.join(OUT, "perf.txt"), "w") as f:
+        f.write("\n".join(perf_lines) + "\n")
+    print("\n%d runs, %d passed, %d known failures, %d new failures" % (
+        len(results), len(results) - len(failed) - len(expected), len(expected), len(failed)))
+    for ident, reason in expected:
+        print("known failure: %s (%s)" % (ident, reason))
+    for ident in fixed:
+        print("now passing, listed as known failure: %s" % ident)
+    for line in perf_lines:
+        print("PERF " + line)
+    for ident, status, log in failed:
+        print("FAILED: %s %s, log %s" % (ident, status, os.path.relpath(log, ROOT)))
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
