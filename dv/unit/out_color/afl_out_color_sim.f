@@ -1,0 +1,26 @@
+rtl/pkg/afl_pkg.sv
+rtl/common/fp16/afl_fp16_pkg.sv
+rtl/if/afl_cfg_if.sv
+rtl/if/afl_stream_if.sv
+rtl/if/afl_wr_client_if.sv
+rtl/if/afl_rd_client_if.sv
+rtl/if/afl_tbl_wr_if.sv
+rtl/if/afl_status_if.sv
+rtl/common/afl_skid.sv
+rtl/common/fp16/afl_fp16_class.sv
+rtl/common/fp16/afl_fp16_from_u1p16.sv
+rtl/out_color/afl_out_pkg.sv
+rtl/out_color/afl_out_delay.sv
+rtl/out_color/afl_out_ocsc0.sv
+rtl/out_color/afl_out_oetf.sv
+rtl/out_color/afl_out_ocsc1.sv
+rtl/out_color/afl_out_quantize.sv
+rtl/out_color/afl_out_addr.sv
+rtl/out_color/afl_out_pack.sv
+rtl/out_color/afl_out_emit.sv
+rtl/out_color/afl_out_color.sv
+rtl/out_color/afl_out_color_chk.sv
+rtl/out_color/afl_out_color_bind.sv
+rtl/tnr/afl_tnr.sv
+rtl/tnr/afl_tnr_chk.sv
+rtl/tnr/afl_tnr_bind.sv

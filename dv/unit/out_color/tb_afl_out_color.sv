@@ -1,0 +1,549 @@
+// Unit test of afl_out_color and the TNR shell
+module tb_afl_out_color;
+  import afl_pkg::*;
+
+  localparam int unsigned TimeoutCycles = 3_000_000;
+  localparam int unsigned Jobs = 40;
+  localparam int unsigned MaxWidth = 200;
+  localparam int unsigned MaxHeight = 90;
+  localparam logic [15:0] Fp16One = 16'h3C00;
+
+  logic clk;
+  logic rst_n;
+
+  afl_cfg_if cfg (.clk(clk));
+  afl_stream_if #(.T(afl_drain_t)) drain (.clk(clk));
+  afl_stream_if #(.T(afl_tnr_tap_t)) tap (.clk(clk));
+  afl_wr_client_if out_wr (.clk(clk));
+  afl_wr_client_if tnr_wr (.clk(clk));
+  afl_wr_client_if alpha_wr (.clk(clk));
+  afl_rd_client_if prev_rd (.clk(clk));
+  afl_rd_client_if alpha_rd (.clk(clk));
+  afl_rd_client_if apron_rd (.clk(clk));
+  afl_tbl_wr_if tbl (.clk(clk));
+  afl_status_if status (.clk(clk));
+
+  afl_out_color u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg.unit),
+      .drain_in(drain.sink),
+      .out_wr  (out_wr.client),
+      .tnr_tap (tap.source),
+      .tbl     (tbl.sink),
+      .status  (status.out_color)
+  );
+
+  afl_tnr u_tnr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg.unit),
+      .tap_in  (tap.sink),
+      .prev_rd (prev_rd.client),
+      .alpha_rd(alpha_rd.client),
+      .apron_rd(apron_rd.client),
+      .tnr_wr  (tnr_wr.client),
+      .alpha_wr(alpha_wr.client),
+      .status  (status.tnr)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Unused sides of the interfaces
+  assign tbl.valid = 1'b0;
+  assign tbl.table_id = TABLE_OETF;
+  assign tbl.slot = '0;
+  assign tbl.header = 1'b0;
+  assign tbl.index = '0;
+  assign tbl.data = '0;
+  assign out_wr.fence_done = 1'b0;
+  assign tnr_wr.seg_ready = 1'b1;
+  assign tnr_wr.fence_done = 1'b0;
+  assign alpha_wr.seg_ready = 1'b1;
+  assign alpha_wr.fence_done = 1'b0;
+  assign prev_rd.req_ready = 1'b1;
+  assign prev_rd.resp_valid = 1'b0;
+  assign prev_rd.resp_data = '0;
+  assign prev_rd.resp_tag = '0;
+  assign prev_rd.resp_last = 1'b0;
+  assign prev_rd.resp_err = 1'b0;
+  assign alpha_rd.req_ready = 1'b1;
+  assign alpha_rd.resp_valid = 1'b0;
+  assign alpha_rd.resp_data = '0;
+  assign alpha_rd.resp_tag = '0;
+  assign alpha_rd.resp_last = 1'b0;
+  assign alpha_rd.resp_err = 1'b0;
+  assign apron_rd.req_ready = 1'b1;
+  assign apron_rd.resp_valid = 1'b0;
+  assign apron_rd.resp_data = '0;
+  assign apron_rd.resp_tag = '0;
+  assign apron_rd.resp_last = 1'b0;
+  assign apron_rd.resp_err = 1'b0;
+
+  // -------------------------------------------------------------------------
+  // Reference model
+  // -------------------------------------------------------------------------
+  function automatic int unsigned bytes_per_pixel(input afl_format_e format);
+    return format == FMT_FP16_RGBA ? 8 : 4;
+  endfunction
+
+  // round(v (2^n - 1)) of an FP16 value clamped to [0, 1]
+  function automatic int unsigned quantize(input logic [15:0] value, input int unsigned n,
+                                           input int unsigned round_mode);
+    int unsigned exponent;
+    longint unsigned mantissa;
+    longint unsigned numerator;  // v = numerator / 2^24
+    longint unsigned product;
+    longint unsigned whole;
+    longint unsigned rest;
+    longint unsigned half;
+    exponent = value[14:10];
+    mantissa = value[9:0];
+    if (exponent == 31 && mantissa != 0) begin
+      return 0;
+    end
+    if (value[15]) begin
+      return 0;
+    end
+    if (value[14:0] >= 15'h3C00) begin
+      return (1 << n) - 1;
+    end
+    numerator = exponent == 0 ? mantissa : (mantissa + 1024) * (longint'(1) << (exponent - 1));
+    product = numerator * ((longint'(1) << n) - 1);
+    whole = product / (longint'(1) << 24);
+    rest = product - whole * (longint'(1) << 24);
+    half = longint'(1) << 23;
+    case (round_mode)
+      1: if (rest >= half) whole++;
+      2: if (rest > half || (rest == half && whole % 2 == 1)) whole++;
+      default: ;
+    endcase
+    return int'(whole);
+  endfunction
+
+  function automatic logic [15:0] fp16_handle(input logic [15:0] value, input int unsigned mode);
+    logic is_nan;
+    logic is_inf;
+    is_nan = value[14:10] == 5'h1F && value[9:0] != 0;
+    is_inf = value[14:10] == 5'h1F && value[9:0] == 0;
+    if (mode == 1 && (is_nan || is_inf)) return 16'h0000;
+    if (mode == 2) begin
+      if (is_nan) return 16'h0000;
+      if (is_inf) return value[15] ? 16'hFBFF : 16'h7BFF;
+    end
+    return value;
+  endfunction
+
+  // FP16 RNE(k / 65536) for k up to 65536
+  function automatic logic [15:0] fp16_of_factor(input int unsigned k);
+    int unsigned top;
+    longint unsigned scaled;
+    longint unsigned mantissa;
+    longint unsigned rest;
+    int shift;
+    if (k < 4) begin
+      return 16'(k * 256);
+    end
+    top = 0;
+    for (int i = 0; i < 18; i++) begin
+      if (k >> i != 0) top = i;
+    end
+    shift = int'(top) - 10;
+    if (shift <= 0) begin
+      mantissa = longint'(k) << (-shift);
+    end else begin
+      scaled = longint'(k) >> shift;
+      rest = longint'(k) - (scaled << shift);
+      mantissa = scaled;
+      if (rest > (longint'(1) << (shift - 1))
+          || (rest == (longint'(1) << (shift - 1)) && scaled % 2 == 1)) begin
+        mantissa++;
+      end
+    end
+    if (mantissa == 2048) begin
+      mantissa = 1024;
+      top++;
+    end
+    return {1'b0, 5'(top - 16 + 15), 10'(mantissa - 1024)};
+  endfunction
+
+  // Expected bytes of the job, by address, and the bytes seen
+  logic [7:0] expected_bytes[longint unsigned];
+  int unsigned written[longint unsigned];
+  int errors;
+
+  task automatic expect_pixel(input afl_out_cfg_t c, input int unsigned x, input int unsigned y,
+                              input afl_drain_pixel_t p);
+    int unsigned ox;
+    int unsigned oy;
+    longint unsigned addr;
+    logic [15:0] alpha;
+    logic [63:0] bytes;
+    logic [7:0] keep;
+    int unsigned bpp;
+    int unsigned r;
+    int unsigned g;
+    int unsigned b;
+    int unsigned a;
+    int unsigned rm;
+
+    ox = c.ctrl.transpose ? y : x;
+    oy = c.ctrl.transpose ? x : y;
+    if (c.ctrl.flip_x) ox = c.img_width - ox;
+    if (c.ctrl.flip_y) oy = c.img_height - oy;
+    bpp = bytes_per_pixel(c.fmt.pixel_format);
+    addr = longint'(c.plane_addr[0]) + longint'(oy) * longint'(c.plane_pitch[0]) + longint'(ox * bpp);
+
+    case (c.alpha.fill_mode)
+      ALPHA_FILL_OPAQUE: alpha = Fp16One;
+      ALPHA_FILL_BACKGROUND: alpha = fp16_of_factor(c.background.a + (c.background.a >> 15));
+      ALPHA_FILL_SOURCE_ALPHA: alpha = p.fill_alpha;
+      default: alpha = p.color[3];
+    endcase
+
+    rm = c.ctrl.round_mode;
+    keep = '1;
+    bytes = '0;
+    if (c.fmt.pixel_format == FMT_A2R10G10B10) begin
+      r = quantize(p.color[0], 10, rm);
+      g = quantize(p.color[1], 10, rm);
+      b = quantize(p.color[2], 10, rm);
+      a = quantize(alpha, 2, rm);
+      bytes[31:0] = (a << 30) | (r << 20) | (g << 10) | b;
+    end else if (c.fmt.pixel_format == FMT_FP16_RGBA) begin
+      bytes = {
+        fp16_handle(alpha, c.ctrl.fp16_mode),
+        fp16_handle(p.color[2], c.ctrl.fp16_mode),
+        fp16_handle(p.color[1], c.ctrl.fp16_mode),
+        fp16_handle(p.color[0], c.ctrl.fp16_mode)
+      };
+      keep = c.alpha.fill_mode == ALPHA_FILL_DESTINATION ? 8'h3F : 8'hFF;
+    end else begin
+      r = quantize(p.color[0], 8, rm);
+      g = quantize(p.color[1], 8, rm);
+      b = quantize(p.color[2], 8, rm);
+      a = quantize(alpha, 8, rm);
+      case (c.fmt.pixel_format)
+        FMT_A8R8G8B8: bytes[31:0] = {8'(a), 8'(r), 8'(g), 8'(b)};
+        FMT_A8B8G8R8: bytes[31:0] = {8'(a), 8'(b), 8'(g), 8'(r)};
+        FMT_B8G8R8A8: bytes[31:0] = {8'(b), 8'(g), 8'(r), 8'(a)};
+        default: bytes[31:0] = {8'(r), 8'(g), 8'(b), 8'(a)};
+      endcase
+      if (c.alpha.fill_mode == ALPHA_FILL_DESTINATION) begin
+        keep = c.fmt.pixel_format inside {FMT_A8R8G8B8, FMT_A8B8G8R8} ? 8'h07 : 8'h0E;
+      end
+    end
+    if (c.ctrl.wr_disable) begin
+      return;
+    end
+    for (int i = 0; i < bpp; i++) begin
+      if (keep[i]) begin
+        expected_bytes[addr+i] = bytes[8*i+:8];
+      end
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Stimulus
+  // -------------------------------------------------------------------------
+  function automatic logic [15:0] random_fp16();
+    int unsigned pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 8) return 16'h3800;  // 0.5, a tie at every depth
+    if (pick < 14) return $urandom_range(0, 1) ? 16'h37FF : 16'h3801;
+    if (pick < 17) return 16'h7C00 | 16'($urandom_range(0, 1) << 15);
+    if (pick < 20) return 16'h7C01 + 16'($urandom_range(0, 1022)) | 16'($urandom_range(0, 1) << 15);
+    if (pick < 26) return 16'h8000 | 16'($urandom());
+    if (pick < 32) return 16'h3C00 + 16'($urandom_range(0, 16'h3FFF));
+    if (pick < 36) return 16'($urandom_range(0, 1023));
+    if (pick < 40) return $urandom_range(0, 1) ? 16'h3C00 : 16'h0000;
+    return 16'($urandom_range(0, 16'h3BFF));
+  endfunction
+
+  afl_drain_t drain_q[$];
+  int unsigned tiles_expected;
+  int unsigned tiles_drained;
+  int unsigned quads_in_job;
+
+  task automatic build_job(input afl_out_cfg_t c);
+    int unsigned width;
+    int unsigned height;
+    int unsigned tiles_x;
+    int unsigned tiles_y;
+    width   = c.target.right - c.target.left;
+    height  = c.target.bottom - c.target.top;
+    tiles_x = (width + TILE_W - 1) / TILE_W;
+    tiles_y = (height + TILE_H - 1) / TILE_H;
+    drain_q.delete();
+    tiles_expected = tiles_x * tiles_y;
+    for (int ty = 0; ty < tiles_y; ty++) begin
+      for (int tx = 0; tx < tiles_x; tx++) begin
+        int unsigned tile_x;
+        int unsigned tile_y;
+        int unsigned x0;
+        int unsigned x1;
+        int unsigned y0;
+        int unsigned y1;
+        int unsigned first;
+        int unsigned start_index;
+        tile_x = c.target.left + tx * TILE_W;
+        tile_y = c.target.top + ty * TILE_H;
+        x0 = tile_x;
+        y0 = tile_y;
+        x1 = tile_x + TILE_W < c.target.right ? tile_x + TILE_W : c.target.right;
+        y1 = tile_y + TILE_H < c.target.bottom ? tile_y + TILE_H : c.target.bottom;
+        start_index = drain_q.size();
+        if (!c.ctrl.transpose) begin
+          for (int y = y0; y < y1; y++) begin
+            for (int x = x0; x < x1; x += PPC) begin
+              afl_drain_t d;
+              d = '0;
+              d.pos.x = COORD_W'(x);
+              d.pos.y = COORD_W'(y);
+              for (int k = 0; k < PPC; k++) begin
+                d.pos.lanes[k] = x + k < x1;
+                for (int ch = 0; ch < 4; ch++) d.pixel[k].color[ch] = random_fp16();
+                d.pixel[k].fill_alpha = random_fp16();
+                if (d.pos.lanes[k]) expect_pixel(c, x + k, y, d.pixel[k]);
+              end
+              drain_q.push_back(d);
+            end
+          end
+        end else begin
+          for (int x = x0; x < x1; x++) begin
+            for (int y = y0; y < y1; y += PPC) begin
+              afl_drain_t d;
+              d = '0;
+              d.pos.x = COORD_W'(x);
+              d.pos.y = COORD_W'(y);
+              d.pos.column = 1'b1;
+              for (int k = 0; k < PPC; k++) begin
+                d.pos.lanes[k] = y + k < y1;
+                for (int ch = 0; ch < 4; ch++) d.pixel[k].color[ch] = random_fp16();
+                d.pixel[k].fill_alpha = random_fp16();
+                if (d.pos.lanes[k]) expect_pixel(c, x, y + k, d.pixel[k]);
+              end
+              drain_q.push_back(d);
+            end
+          end
+        end
+        first = start_index;
+        drain_q[drain_q.size()-1].pos.tile_end = 1'b1;
+      end
+    end
+    drain_q[drain_q.size()-1].pos.job_last = 1'b1;
+    quads_in_job = drain_q.size();
+  endtask
+
+  function automatic afl_out_cfg_t random_cfg(input int job);
+    afl_out_cfg_t c;
+    afl_format_e formats[6];
+    afl_alpha_fill_e fills[5];
+    int unsigned width;
+    int unsigned height;
+    int unsigned bpp;
+    formats = '{
+        FMT_A8R8G8B8,
+        FMT_A8B8G8R8,
+        FMT_B8G8R8A8,
+        FMT_R8G8B8A8,
+        FMT_A2R10G10B10,
+        FMT_FP16_RGBA
+    };
+    fills = '{
+        ALPHA_FILL_OPAQUE,
+        ALPHA_FILL_BACKGROUND,
+        ALPHA_FILL_DESTINATION,
+        ALPHA_FILL_COMPOSITED,
+        ALPHA_FILL_SOURCE_ALPHA
+    };
+    c = '0;
+    c.fmt.pixel_format = formats[job%6];
+    c.alpha.fill_mode = fills[(job/6)%5];
+    if (c.fmt.pixel_format == FMT_A2R10G10B10 && c.alpha.fill_mode == ALPHA_FILL_DESTINATION) begin
+      c.alpha.fill_mode = ALPHA_FILL_COMPOSITED;
+    end
+    c.ctrl.round_mode = afl_round_e'($urandom_range(0, 2));
+    c.ctrl.fp16_mode = afl_fp16_mode_e'($urandom_range(0, 2));
+    c.ctrl.transpose = $urandom_range(0, 1);
+    c.ctrl.flip_x = $urandom_range(0, 1);
+    c.ctrl.flip_y = $urandom_range(0, 1);
+    c.ctrl.wr_disable = $urandom_range(0, 15) == 0;
+    c.background.a = 16'($urandom());
+    width = $urandom_range(8, MaxWidth);
+    height = $urandom_range(4, MaxHeight);
+    if (c.ctrl.transpose) begin
+      c.img_width  = 16'(height - 1);
+      c.img_height = 16'(width - 1);
+    end else begin
+      c.img_width  = 16'(width - 1);
+      c.img_height = 16'(height - 1);
+    end
+    // Target in composition coordinates
+    c.target.left = 16'($urandom_range(0, width - 1));
+    c.target.right = 16'($urandom_range(c.target.left + 1, width));
+    c.target.top = 16'($urandom_range(0, height - 1));
+    c.target.bottom = 16'($urandom_range(c.target.top + 1, height));
+    bpp = bytes_per_pixel(c.fmt.pixel_format);
+    c.plane_addr[0] = 64'(32 * $urandom_range(1, 4096)) + 64'h1_0000_0000;
+    c.plane_pitch[0] = 32 * (((c.img_width + 1) * bpp + 31) / 32 + $urandom_range(0, 3));
+    return c;
+  endfunction
+
+  // Drain driver
+  int drain_rate;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain.valid <= 1'b0;
+    end else begin
+      if (drain.valid && drain.ready) begin
+        void'(drain_q.pop_front());
+      end
+      if (drain.valid && !drain.ready) begin
+        // hold
+      end else if (drain_q.size() > (drain.valid && drain.ready ? 0 : 0) && $urandom_range(
+              0, 99
+          ) < drain_rate) begin
+        drain.valid <= 1'b1;
+      end else begin
+        drain.valid <= 1'b0;
+      end
+    end
+  end
+
+  assign drain.data = drain_q.size() != 0 ? drain_q[0] : '0;
+
+  // Write client
+  int ready_rate;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_wr.seg_ready <= 1'b0;
+    end else begin
+      out_wr.seg_ready <= $urandom_range(0, 99) < ready_rate;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && out_wr.seg_valid && out_wr.seg_ready) begin
+      for (int b = 0; b < WORD_BYTES; b++) begin
+        if (out_wr.seg.strb[b]) begin
+          longint unsigned addr;
+          addr = longint'(out_wr.seg.addr) + b;
+          if (!expected_bytes.exists(addr)) begin
+            errors++;
+            if (errors < 20) $error("byte %h written outside the expected pixels", addr);
+          end else begin
+            if (written.exists(addr)) begin
+              errors++;
+              if (errors < 20) $error("byte %h written twice", addr);
+            end
+            written[addr] = 1;
+            if (out_wr.seg.data[8*b+:8] !== expected_bytes[addr]) begin
+              errors++;
+              if (errors < 20)
+                $error(
+                    "byte %h is %h, expected %h",
+                    addr,
+                    out_wr.seg.data[8*b+:8],
+                    expected_bytes[addr]
+                );
+            end
+          end
+        end
+      end
+    end
+    if (rst_n && status.tile_drained) begin
+      tiles_drained++;
+    end
+    if (rst_n && !u_tnr.enable && (tap.valid || !status.tnr_idle)) begin
+      errors++;
+      $error("TNR tap moved while TNR is disabled");
+    end
+  end
+
+  // Watchdog
+  initial begin
+    repeat (TimeoutCycles) @(posedge clk);
+    $fatal(1, "tb_afl_out_color: watchdog expired");
+  end
+
+  initial begin
+    automatic afl_out_cfg_t c;
+    automatic int unsigned start_cycle;
+    automatic int unsigned cycles;
+    automatic longint unsigned missing;
+
+    errors = 0;
+    tiles_drained = 0;
+    drain_rate = 100;
+    ready_rate = 100;
+    cfg.cfg = '0;
+    cfg.job_start = 1'b0;
+    cfg.job_active = 1'b0;
+    cfg.stop = 1'b0;
+    cfg.surface_id = '0;
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (int job = 0; job < Jobs; job++) begin
+      c = random_cfg(job);
+      // Full-rate job for the throughput check
+      if (job == 0) begin
+        c.fmt.pixel_format = FMT_A8R8G8B8;
+        c.ctrl.transpose = 1'b0;
+        c.ctrl.flip_x = 1'b1;
+        c.ctrl.wr_disable = 1'b0;
+        c.img_width = 16'd191;
+        c.img_height = 16'd63;
+        c.target = '{left: 16'd3, right: 16'd189, top: 16'd0, bottom: 16'd64};
+        c.plane_pitch[0] = 32 * 24;
+      end
+      expected_bytes.delete();
+      written.delete();
+      @(negedge clk);
+      cfg.cfg.out = c;
+      cfg.cfg.tnr.ctrl.enable = job % 7 == 3;
+      repeat (4) @(negedge clk);
+      build_job(c);
+      tiles_drained = 0;
+      drain_rate = job == 0 ? 100 : $urandom_range(30, 100);
+      ready_rate = job == 0 ? 100 : $urandom_range(20, 100);
+      start_cycle = $time / 10;
+      while (tiles_drained < tiles_expected) @(posedge clk);
+      cycles = $time / 10 - start_cycle;
+      repeat (10) @(posedge clk);
+      if (tiles_drained != tiles_expected) begin
+        errors++;
+        $error("job %0d: %0d tiles drained, %0d expected", job, tiles_drained, tiles_expected);
+      end
+      missing = 0;
+      foreach (expected_bytes[addr]) begin
+        if (!written.exists(addr)) missing++;
+      end
+      if (missing != 0) begin
+        errors++;
+        $error("job %0d: %0d bytes not written", job, missing);
+      end
+      if (job == 0 && cycles > quads_in_job + quads_in_job / 16 + 60) begin
+        errors++;
+        $error("job 0: %0d quads took %0d cycles", quads_in_job, cycles);
+      end
+      $display(
+          "job %0d: format %0d fill %0d round %0d transpose %0d flip %0d%0d, %0d quads in %0d cycles",
+          job, c.fmt.pixel_format, c.alpha.fill_mode, c.ctrl.round_mode, c.ctrl.transpose,
+          c.ctrl.flip_x, c.ctrl.flip_y, quads_in_job, cycles);
+    end
+    if (errors != 0) begin
+      $fatal(1, "tb_afl_out_color: %0d errors", errors);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,132 @@
+// Byte address of every lane of a drained quad in the output surface.
+// Transpose swaps the composition axes first, then the flips mirror within
+// the output image. When the lanes run along an output row they form one run
+// starting at the lowest address; otherwise each lane lands on its own row.
+// The row offset oy x pitch is built from two 16x16 products.
+module afl_out_addr
+  import afl_pkg::*;
+  import afl_out_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                en,
+    // Job settings
+    input  logic                                transpose,
+    input  logic                                flip_x,
+    input  logic                                flip_y,
+    input  afl_coord_t                          last_x,     // width minus 1
+    input  afl_coord_t                          last_y,     // height minus 1
+    input  logic       [ADDR_W-1:0]             base,
+    input  logic       [      31:0]             pitch,
+    input  logic                                wide,       // 8 bytes per pixel
+    // Quad
+    input  afl_coord_t                          x,
+    input  afl_coord_t                          y,
+    input  logic                                column,
+    output logic       [   PPC-1:0][ADDR_W-1:0] addr,
+    output logic                                run,        // lanes along one output row
+    output logic                                reverse     // lane addresses fall
+);
+
+  localparam int unsigned XW = COORD_W + 1;
+
+  // Lane steps of the job
+  logic [PPC-1:0][ADDR_W-1:0] lane_step_q;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < PPC; k++) begin
+      lane_step_q[k] <= ADDR_W'(pitch) * ADDR_W'(k);
+    end
+  end
+
+  // Stage 1: output coordinates of lane 0
+  afl_coord_t swapped_x;
+  afl_coord_t swapped_y;
+  afl_coord_t out_x;
+  afl_coord_t out_y;
+  logic lanes_along_x;
+  logic falling;
+  logic signed [XW-1:0] first_x;
+  logic signed [XW-1:0] first_x_q;
+  afl_coord_t out_y_q;
+  logic run_q1;
+  logic reverse_q1;
+
+  assign swapped_x = transpose ? y : x;
+  assign swapped_y = transpose ? x : y;
+  assign out_x = flip_x ? last_x - swapped_x : swapped_x;
+  assign out_y = flip_y ? last_y - swapped_y : swapped_y;
+  assign lanes_along_x = column == transpose;
+  assign falling = lanes_along_x ? flip_x : flip_y;
+  assign first_x = lanes_along_x && flip_x ? $signed(
+      {1'b0, out_x}
+  ) - XW'(PPC - 1) : $signed(
+      {1'b0, out_x}
+  );
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      first_x_q <= first_x;
+      out_y_q <= out_y;
+      run_q1 <= lanes_along_x;
+      reverse_q1 <= falling;
+    end
+  end
+
+  // Stage 2: row products and column bytes
+  logic [31:0] row_low_q;
+  logic [31:0] row_high_q;
+  logic [ADDR_W-1:0] column_bytes;
+  logic [ADDR_W-1:0] column_base_q;
+  logic run_q2;
+  logic reverse_q2;
+
+  assign column_bytes = wide ? ADDR_W'(first_x_q) << 3 : ADDR_W'(first_x_q) << 2;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      row_low_q <= out_y_q * pitch[15:0];
+      row_high_q <= out_y_q * pitch[31:16];
+      column_base_q <= base + column_bytes;
+      run_q2 <= run_q1;
+      reverse_q2 <= reverse_q1;
+    end
+  end
+
+  // Stage 3: row offset and lane columns
+  logic [ADDR_W-1:0] row_q;
+  logic [PPC-1:0][ADDR_W-1:0] lane_base_q;
+  logic run_q3;
+  logic reverse_q3;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      row_q <= ADDR_W'(row_low_q) + (ADDR_W'(row_high_q) << 16);
+      for (int k = 0; k < PPC; k++) begin
+        lane_base_q[k] <= !run_q2 && reverse_q2 ? column_base_q - lane_step_q[k]
+                        : !run_q2 ? column_base_q + lane_step_q[k] : column_base_q;
+      end
+      run_q3 <= run_q2;
+      reverse_q3 <= reverse_q2;
+    end
+  end
+
+  // Stage 4: lane addresses
+  logic [PPC-1:0][ADDR_W-1:0] addr_q;
+  logic run_q4;
+  logic reverse_q4;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int k = 0; k < PPC; k++) begin
+        addr_q[k] <= row_q + lane_base_q[k];
+      end
+      run_q4 <= run_q3;
+      reverse_q4 <= reverse_q3;
+    end
+  end
+
+  assign addr = addr_q;
+  assign run = run_q4;
+  assign reverse = reverse_q4;
+
+endmodule

@@ -1,0 +1,362 @@
+// Output color and formatter. Drained quads pass OCSC0, the OETF lane and
+// OCSC1 (each enabled or bypassed with the same latency), then the output
+// hub picks the stage that feeds the formatter and the one that feeds TNR.
+// The formatter applies the alpha fill, converts to the output codes, packs
+// the pixels and sends them to the write DMA as word segments at the
+// addresses given by the output flips and transpose. All stages move on one
+// enable, held only by the segment emitter and the TNR tap.
+module afl_out_color
+  import afl_pkg::*;
+  import afl_out_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+          afl_cfg_if.unit         cfg,
+          afl_stream_if.sink      drain_in,
+          afl_wr_client_if.client out_wr,
+          afl_stream_if.source    tnr_tap,
+          afl_tbl_wr_if.sink      tbl,
+          afl_status_if.out_color status
+);
+
+  localparam int unsigned HubStage = COLOR_LATENCY;
+  localparam int unsigned QuantStage = HubStage + 1;
+  localparam int unsigned LastStage = PIPE_LATENCY - 1;
+
+  // Stream ends, also seen by the bound checker
+  logic drain_valid;
+  logic drain_ready;
+  afl_drain_t drain_data;
+  logic seg_valid;
+  logic seg_ready;
+  afl_wr_seg_t seg_data;
+  logic tap_valid;
+  logic tap_ready;
+  afl_tnr_tap_t tap_data;
+  logic tile_drained;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fence_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign drain_valid = drain_in.valid;
+  assign drain_data = drain_in.data;
+  assign drain_in.ready = drain_ready;
+  assign out_wr.seg_valid = seg_valid;
+  assign out_wr.seg = seg_data;
+  assign seg_ready = out_wr.seg_ready;
+  assign fence_done = out_wr.fence_done;
+  assign tnr_tap.valid = tap_valid;
+  assign tnr_tap.data = tap_data;
+  assign tap_ready = tnr_tap.ready;
+  assign status.tile_drained = tile_drained;
+
+  // Job settings
+  /* verilator lint_off UNUSEDSIGNAL */
+  afl_out_cfg_t out_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic tap_on;
+  logic keep_alpha;
+  logic wide;
+
+  assign out_cfg = cfg.cfg.out;
+  assign tap_on = HAS_TNR && cfg.cfg.tnr.ctrl.enable;
+  assign keep_alpha = out_cfg.alpha.fill_mode == ALPHA_FILL_DESTINATION;
+  assign wide = is_wide_format(out_cfg.fmt.pixel_format);
+
+  // Background alpha as FP16
+  logic [FP16_W-1:0] background_alpha;
+
+  afl_fp16_from_u1p16 u_background_alpha (
+      .clk   (clk),
+      .en    (1'b1),
+      .factor({1'b0, out_cfg.background.a} + 17'(out_cfg.background.a[15])),
+      .value (background_alpha)
+  );
+
+  // Input
+  logic in_valid;
+  afl_drain_t in_item;
+  logic en;
+
+  afl_skid #(
+      .WIDTH($bits(afl_drain_t))
+  ) u_in_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (drain_valid),
+      .in_ready (drain_ready),
+      .in_data  (drain_data),
+      .out_valid(in_valid),
+      .out_ready(en),
+      .out_data (in_item)
+  );
+
+  // Stage valids
+  logic [PIPE_LATENCY-1:0] valid_q;
+  logic item_take;
+  logic tap_push;
+  logic tap_ready_in;
+
+  assign tap_push = valid_q[HubStage] && tap_on;
+  assign en = (!valid_q[LastStage] || item_take) && (!tap_push || tap_ready_in);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (en) begin
+      valid_q <= {valid_q[PIPE_LATENCY-2:0], in_valid};
+    end
+  end
+
+  // Color stages
+  afl_drain_t ocsc0_item;
+  afl_drain_t oetf_item;
+  afl_drain_t ocsc1_item;
+
+  afl_out_ocsc0 u_ocsc0 (
+      .clk     (clk),
+      .en      (en),
+      .enable  (out_cfg.ctrl.ocsc0_en),
+      .matrix  (out_cfg.ocsc0),
+      .in_item (in_item),
+      .out_item(ocsc0_item)
+  );
+
+  afl_out_oetf u_oetf (
+      .clk     (clk),
+      .en      (en),
+      .enable  (out_cfg.ctrl.oetf_en),
+      .oetf_cfg(out_cfg.oetf),
+      .tbl     (tbl),
+      .in_item (ocsc0_item),
+      .out_item(oetf_item)
+  );
+
+  afl_out_ocsc1 u_ocsc1 (
+      .clk     (clk),
+      .en      (en),
+      .enable  (out_cfg.ctrl.ocsc1_en),
+      .matrix  (out_cfg.ocsc1),
+      .in_item (oetf_item),
+      .out_item(ocsc1_item)
+  );
+
+  // Earlier stage results, aligned with OCSC1
+  afl_out_rgb_t ocsc0_rgb;
+  afl_out_rgb_t oetf_rgb;
+  afl_out_rgb_t ocsc1_rgb;
+  afl_out_rgb_t ocsc0_rgb_aligned;
+  afl_out_rgb_t oetf_rgb_aligned;
+
+  always_comb begin
+    for (int k = 0; k < PPC; k++) begin
+      for (int c = 0; c < 3; c++) begin
+        ocsc0_rgb[k][c] = ocsc0_item.pixel[k].color[c];
+        oetf_rgb[k][c]  = oetf_item.pixel[k].color[c];
+        ocsc1_rgb[k][c] = ocsc1_item.pixel[k].color[c];
+      end
+    end
+  end
+
+  afl_out_delay #(
+      .WIDTH ($bits(afl_out_rgb_t)),
+      .STAGES(OETF_LATENCY + OCSC1_LATENCY)
+  ) u_ocsc0_align (
+      .clk     (clk),
+      .en      (en),
+      .in_data (ocsc0_rgb),
+      .out_data(ocsc0_rgb_aligned)
+  );
+
+  afl_out_delay #(
+      .WIDTH ($bits(afl_out_rgb_t)),
+      .STAGES(OCSC1_LATENCY)
+  ) u_oetf_align (
+      .clk     (clk),
+      .en      (en),
+      .in_data (oetf_rgb),
+      .out_data(oetf_rgb_aligned)
+  );
+
+  // Output hub and alpha fill
+  function automatic afl_out_rgb_t hub_select(input afl_outhub_e source, input afl_out_rgb_t ocsc0,
+                                              input afl_out_rgb_t oetf, input afl_out_rgb_t ocsc1);
+    case (source)
+      OUTHUB_OETF: return oetf;
+      OUTHUB_OCSC1: return ocsc1;
+      default: return ocsc0;
+    endcase
+  endfunction
+
+  afl_out_rgb_t out_rgb;
+  afl_out_rgb_t tap_rgb;
+  afl_drain_t   hub_item;
+  afl_drain_t   hub_q;
+  afl_out_rgb_t tap_rgb_q;
+
+  assign out_rgb = hub_select(out_cfg.hub.outg_src, ocsc0_rgb_aligned, oetf_rgb_aligned, ocsc1_rgb);
+  assign tap_rgb = hub_select(out_cfg.hub.tnr_src, ocsc0_rgb_aligned, oetf_rgb_aligned, ocsc1_rgb);
+
+  always_comb begin
+    hub_item = ocsc1_item;
+    for (int k = 0; k < PPC; k++) begin
+      for (int c = 0; c < 3; c++) begin
+        hub_item.pixel[k].color[c] = out_rgb[k][c];
+      end
+      case (out_cfg.alpha.fill_mode)
+        ALPHA_FILL_OPAQUE: hub_item.pixel[k].color[ALPHA] = afl_fp16_pkg::FP16_ONE;
+        ALPHA_FILL_BACKGROUND: hub_item.pixel[k].color[ALPHA] = background_alpha;
+        ALPHA_FILL_SOURCE_ALPHA: hub_item.pixel[k].color[ALPHA] = ocsc1_item.pixel[k].fill_alpha;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      hub_q <= hub_item;
+      tap_rgb_q <= tap_rgb;
+    end
+  end
+
+  // TNR tap. Until the OETF is built the tapped components are the FP16
+  // values of the selected stage.
+
+  afl_skid #(
+      .WIDTH($bits(afl_tnr_tap_t))
+  ) u_tap_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tap_push && en),
+      .in_ready (tap_ready_in),
+      .in_data  ({tap_rgb_q, hub_q.pos}),
+      .out_valid(tap_valid),
+      .out_ready(tap_ready),
+      .out_data (tap_data)
+  );
+
+  // Quantize
+  afl_out_depth_e color_depth;
+  afl_out_depth_e alpha_depth;
+  afl_fp16_warn_t [PPC-1:0][3:0] warn;
+  logic [PPC-1:0][3:0][CODE_W-1:0] code;
+  logic [PPC-1:0][3:0][FP16_W-1:0] fp16;
+
+  assign color_depth = out_cfg.fmt.pixel_format == FMT_A2R10G10B10 ? DEPTH_10 : DEPTH_8;
+  assign alpha_depth = out_cfg.fmt.pixel_format == FMT_A2R10G10B10 ? DEPTH_2 : DEPTH_8;
+
+  for (genvar k = 0; k < PPC; k++) begin : g_lane
+    for (genvar c = 0; c < 4; c++) begin : g_comp
+      afl_out_quantize u_quantize (
+          .clk       (clk),
+          .en        (en),
+          .value     (hub_q.pixel[k].color[c]),
+          .depth     (c == ALPHA ? alpha_depth : color_depth),
+          .round_mode(out_cfg.ctrl.round_mode),
+          .fp16_mode (out_cfg.ctrl.fp16_mode),
+          .warn      (warn[k][c]),
+          .code      (code[k][c]),
+          .fp16_out  (fp16[k][c])
+      );
+    end
+  end
+
+  // Lanes beside the quantizer
+  logic [PPC-1:0] lanes_q1;
+  logic [PPC-1:0] lanes_q2;
+  logic [PPC-1:0] lanes_q3;
+  logic [QUANT_LATENCY-1:0] tile_end_q;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      lanes_q1   <= hub_q.pos.lanes;
+      lanes_q2   <= lanes_q1;
+      lanes_q3   <= lanes_q2;
+      tile_end_q <= {tile_end_q[QUANT_LATENCY-2:0], hub_q.pos.tile_end};
+    end
+  end
+
+  // Output warnings of written components
+  afl_fp16_warn_t warn_seen;
+  afl_fp16_warn_t warn_q;
+
+  always_comb begin
+    warn_seen = '0;
+    for (int k = 0; k < PPC; k++) begin
+      for (int c = 0; c < 4; c++) begin
+        if (lanes_q1[k] && !(c == ALPHA && keep_alpha)) begin
+          warn_seen = warn_seen | warn[k][c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      warn_q <= '0;
+    end else begin
+      warn_q <= valid_q[QuantStage] && en ? warn_seen : '0;
+    end
+  end
+
+  assign status.warn_output = warn_q;
+  assign status.warn_ocsc0  = '0;
+
+  // Addresses
+  logic [PPC-1:0][ADDR_W-1:0] lane_addr;
+  logic run;
+  logic reverse;
+
+  afl_out_addr u_addr (
+      .clk      (clk),
+      .en       (en),
+      .transpose(out_cfg.ctrl.transpose),
+      .flip_x   (out_cfg.ctrl.flip_x),
+      .flip_y   (out_cfg.ctrl.flip_y),
+      .last_x   (out_cfg.img_width),
+      .last_y   (out_cfg.img_height),
+      .base     (out_cfg.plane_addr[0][ADDR_W-1:0]),
+      .pitch    (out_cfg.plane_pitch[0]),
+      .wide     (wide),
+      .x        (hub_q.pos.x),
+      .y        (hub_q.pos.y),
+      .column   (hub_q.pos.column),
+      .addr     (lane_addr),
+      .run      (run),
+      .reverse  (reverse)
+  );
+
+  // Pack
+  afl_out_item_t item;
+
+  afl_out_pack u_pack (
+      .clk       (clk),
+      .en        (en),
+      .format    (out_cfg.fmt.pixel_format),
+      .keep_alpha(keep_alpha),
+      .wr_disable(out_cfg.ctrl.wr_disable),
+      .code      (code),
+      .fp16      (fp16),
+      .lanes     (lanes_q3),
+      .tile_end  (tile_end_q[QUANT_LATENCY-1]),
+      .addr      (lane_addr),
+      .run       (run),
+      .reverse   (reverse),
+      .item      (item)
+  );
+
+  // Segments
+  afl_out_emit u_emit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .item_valid  (valid_q[LastStage]),
+      .item        (item),
+      .item_take   (item_take),
+      .seg_valid   (seg_valid),
+      .seg_ready   (seg_ready),
+      .seg         (seg_data),
+      .tile_drained(tile_drained)
+  );
+
+endmodule

@@ -1,0 +1,29 @@
+// OCSC1, the 3x4 output matrix on the fixed-point OETF result. The matrix math is not built
+// yet, so the stage passes its input through with the stage's full latency
+// and the configuration check keeps it disabled.
+module afl_out_ocsc1
+  import afl_pkg::*;
+  import afl_out_pkg::*;
+(
+    input  logic       clk,
+    input  logic       en,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       enable,
+    input  afl_mat34_t matrix,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  afl_drain_t in_item,
+    output afl_drain_t out_item
+);
+
+  // Bypass path
+  afl_out_delay #(
+      .WIDTH ($bits(afl_drain_t)),
+      .STAGES(OCSC1_LATENCY)
+  ) u_bypass (
+      .clk     (clk),
+      .en      (en),
+      .in_data (in_item),
+      .out_data(out_item)
+  );
+
+endmodule
