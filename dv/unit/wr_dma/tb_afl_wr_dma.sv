@@ -1,0 +1,448 @@
+// Unit test of afl_wr_dma
+module tb_afl_wr_dma;
+  import afl_pkg::*;
+
+  localparam int unsigned BeatBytes = AXI_DW / 8;
+  localparam int unsigned TimeoutCycles = 2_000_000;
+
+  typedef struct {
+    logic [AWID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0]        len;
+  } aw_t;
+
+  typedef struct {
+    logic [AXI_DW-1:0]   data;
+    logic [AXI_DW/8-1:0] strb;
+  } beat_t;
+
+  typedef struct {
+    logic [AWID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    beat_t             beats[$];
+    longint unsigned   due;
+  } write_t;
+
+  typedef struct {
+    logic [ADDR_W-1:0] words[$];
+    bit                dropped;
+  } fence_t;
+
+  logic clk;
+  logic rst_n;
+  logic awvalid;
+  logic awready;
+  logic [AWID_W-1:0] awid;
+  logic [ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic wvalid;
+  logic wready;
+  logic [AXI_DW-1:0] wdata;
+  logic [AXI_DW/8-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [AWID_W-1:0] bid;
+  logic [1:0] bresp;
+
+  afl_cfg_if cfg (.clk(clk));
+  afl_status_if status (.clk(clk));
+  afl_wr_client_if wr_if[WR_CLIENTS] (.clk(clk));
+
+  // Knobs
+  int aw_ready_rate;
+  int w_ready_rate;
+  int b_delay_max;
+  int b_error_rate;
+  int seg_rate;
+  int gap_rate;
+  int fence_rate;
+  int zero_rate;
+  int jump_rate;
+
+  // Memory and model
+  longint unsigned cycle;
+  logic [7:0] mem[logic [ADDR_W-1:0]];
+  logic [7:0] expected[logic [ADDR_W-1:0]];
+  logic [7:0] maybe[logic [ADDR_W-1:0]];
+  bit forbidden[logic [ADDR_W-1:0]];
+  aw_t aws[$];
+  write_t wbursts[$];
+  write_t pending[$];
+  beat_t w_current[$];
+  int b_current;
+  int errors;
+  int writes;
+  int b_errors;
+  int seen_wr_err;
+  int fences_sent[WR_CLIENTS];
+  int fences_done[WR_CLIENTS];
+  fence_t fence_queue[WR_CLIENTS][$];
+  bit stop_seen;
+
+  afl_wr_dma u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .status  (status),
+      .awvalid (awvalid),
+      .awready (awready),
+      .awid    (awid),
+      .awaddr  (awaddr),
+      .awlen   (awlen),
+      .awsize  (awsize),
+      .awburst (awburst),
+      .awcache (awcache),
+      .awprot  (awprot),
+      .wvalid  (wvalid),
+      .wready  (wready),
+      .wdata   (wdata),
+      .wstrb   (wstrb),
+      .wlast   (wlast),
+      .bvalid  (bvalid),
+      .bready  (bready),
+      .bid     (bid),
+      .bresp   (bresp),
+      .out_wr  (wr_if[0]),
+      .tnr_wr  (wr_if[1]),
+      .alpha_wr(wr_if[2])
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  // AXI write responder
+  // Bytes land in memory when the B response is sent, so a completed fence
+  // must find them there.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      b_current = -1;
+    end else begin
+      if (awvalid && awready) begin
+        automatic aw_t a;
+        a.id   = awid;
+        a.addr = awaddr;
+        a.len  = awlen;
+        aws.push_back(a);
+        if (awsize != 3'($clog2(
+                BeatBytes
+            )) || awburst != 2'b01 || awcache != 4'b0011 || awprot != 3'b000) begin
+          fail("AW attributes wrong");
+        end
+      end
+      if (wvalid && wready) begin
+        automatic beat_t b;
+        b.data = wdata;
+        b.strb = wstrb;
+        w_current.push_back(b);
+        if (wlast) begin
+          automatic write_t w;
+          w.beats = w_current;
+          wbursts.push_back(w);
+          w_current.delete();
+        end
+      end
+      while (aws.size() > 0 && wbursts.size() > 0) begin
+        automatic aw_t a = aws.pop_front();
+        automatic write_t w = wbursts.pop_front();
+        if (w.beats.size() != int'(a.len) + 1) begin
+          fail($sformatf("AW len %0d with %0d W beats", a.len, w.beats.size()));
+        end
+        w.id   = a.id;
+        w.addr = a.addr;
+        w.due  = cycle + 64'($urandom_range(1, b_delay_max));
+        pending.push_back(w);
+        writes++;
+      end
+      awready <= $urandom_range(0, 99) < aw_ready_rate;
+      wready  <= $urandom_range(0, 99) < w_ready_rate;
+
+      // B
+      if (bvalid && bready) begin
+        automatic write_t w = pending[b_current];
+        foreach (w.beats[i]) begin
+          for (int unsigned j = 0; j < BeatBytes; j++) begin
+            if (w.beats[i].strb[j]) begin
+              mem[w.addr+ADDR_W'(i*BeatBytes+j)] = w.beats[i].data[8*j+:8];
+            end
+          end
+        end
+        pending.delete(b_current);
+        b_current = -1;
+      end
+      if (b_current < 0) begin
+        automatic int ready_count = 0;
+        foreach (pending[i]) begin
+          if (pending[i].due <= cycle) begin
+            ready_count++;
+            if ($urandom_range(1, ready_count) == 1) begin
+              b_current = i;
+            end
+          end
+        end
+        bvalid <= 1'b0;
+        if (b_current >= 0) begin
+          bvalid <= 1'b1;
+          bid <= pending[b_current].id;
+          bresp <= $urandom_range(0, 99) < b_error_rate ? 2'b10 : 2'b00;
+        end
+      end
+    end
+  end
+
+  // Clients
+  for (genvar c = 0; c < WR_CLIENTS; c++) begin : g_client
+    logic [ADDR_W-1:0] word_addr;
+    bit repeat_ok;
+    fence_t open_fence;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        wr_if[c].seg_valid <= 1'b0;
+        word_addr = ADDR_W'(c + 1) << 32;
+        repeat_ok = 1'b0;
+        open_fence.words.delete();
+        open_fence.dropped = 1'b0;
+      end else begin
+        automatic bit need = !wr_if[c].seg_valid;
+        if (wr_if[c].fence_done) begin
+          if (fence_queue[c].size() == 0) begin
+            fail($sformatf("client %0d: fence_done without a fence", c));
+          end else begin
+            automatic fence_t f = fence_queue[c].pop_front();
+            fences_done[c]++;
+            if (!f.dropped) begin
+              foreach (f.words[i]) begin
+                for (int unsigned j = 0; j < WORD_BYTES; j++) begin
+                  automatic logic [ADDR_W-1:0] a = f.words[i] + ADDR_W'(j);
+                  if (expected.exists(a) && (!mem.exists(a) || mem[a] !== expected[a])) begin
+                    fail($sformatf("client %0d: fence done before byte %h was written", c, a));
+                  end
+                end
+              end
+            end
+          end
+        end
+        if (wr_if[c].seg_valid && wr_if[c].seg_ready) begin
+          automatic afl_wr_seg_t s = wr_if[c].seg;
+          for (int unsigned j = 0; j < WORD_BYTES; j++) begin
+            automatic logic [ADDR_W-1:0] a = s.addr + ADDR_W'(j);
+            if (s.strb[j]) begin
+              if (cfg.stop) begin
+                if (!maybe.exists(a)) begin
+                  forbidden[a] = 1'b1;
+                end
+              end else if (stop_seen) begin
+                maybe[a] = s.data[8*j+:8];
+              end else begin
+                expected[a] = s.data[8*j+:8];
+              end
+            end
+          end
+          open_fence.words.push_back(s.addr);
+          open_fence.dropped |= stop_seen;
+          if (s.fence) begin
+            fence_queue[c].push_back(open_fence);
+            fences_sent[c]++;
+            open_fence.words.delete();
+            open_fence.dropped = 1'b0;
+          end
+          repeat_ok = !s.fence;
+          need = 1'b1;
+        end
+        if (need) begin
+          wr_if[c].seg_valid <= 1'b0;
+          if ($urandom_range(0, 99) < gap_rate || $urandom_range(0, 99) >= seg_rate) begin
+            repeat_ok = 1'b0;
+          end else begin
+            automatic afl_wr_seg_t s;
+            automatic int kind = $urandom_range(0, 99);
+            if (!(repeat_ok && kind < 15)) begin
+              if (kind < 15 + jump_rate) begin
+                word_addr += ADDR_W'(32 * $urandom_range(2, 200));
+                // Land a few words short of a 4 KB boundary
+                if ($urandom_range(0, 2) == 0) begin
+                  word_addr = (word_addr | ADDR_W'(12'hfff)) + ADDR_W'(4096 + 1)
+                      - ADDR_W'(32 * $urandom_range(1, 9));
+                end
+              end else begin
+                word_addr += ADDR_W'(32);
+              end
+            end
+            s.addr = word_addr;
+            s.data = {8{$urandom()}};
+            case ($urandom_range(
+                0, 5
+            ))
+              0, 1: s.strb = '1;
+              2: s.strb = 32'({$urandom()});
+              3: s.strb = 32'h0000_ffff;
+              4: s.strb = 32'hffff_0000;
+              default: s.strb = 32'((64'h1 << $urandom_range(1, 32)) - 1) << $urandom_range(0, 16);
+            endcase
+            if ($urandom_range(0, 99) < zero_rate) begin
+              s.strb = '0;
+            end
+            s.fence = $urandom_range(0, 99) < fence_rate;
+            wr_if[c].seg_valid <= 1'b1;
+            wr_if[c].seg <= s;
+          end
+        end
+      end
+    end
+  end
+
+  // Status
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (bvalid && bready && bresp != 2'b00) begin
+        b_errors++;
+      end
+      if (status.wr_err) begin
+        seen_wr_err++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && status.wr_idle
+        && (aws.size() > 0 || wbursts.size() > 0 || pending.size() > 0 || w_current.size() > 0)) begin
+      fail("wr_idle with writes outstanding");
+    end
+  end
+
+  // Watchdog
+  initial begin
+    repeat (TimeoutCycles) @(posedge clk);
+    $fatal(1, "tb_afl_wr_dma: watchdog expired");
+  end
+
+  task automatic run(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic knobs_random();
+    aw_ready_rate = $urandom_range(20, 100);
+    w_ready_rate = $urandom_range(20, 100);
+    b_delay_max = $urandom_range(1, 100);
+    b_error_rate = $urandom_range(0, 1) * 5;
+    seg_rate = $urandom_range(30, 100);
+    gap_rate = $urandom_range(0, 20);
+    fence_rate = $urandom_range(0, 8);
+    zero_rate = $urandom_range(0, 10);
+    jump_rate = $urandom_range(0, 40);
+    cfg.cfg.out.weight.out = 3'($urandom());
+    cfg.cfg.out.weight.tnr = 3'($urandom());
+    cfg.cfg.out.weight.alpha = 3'($urandom());
+  endtask
+
+  task automatic drain();
+    seg_rate = 0;
+    aw_ready_rate = 100;
+    w_ready_rate = 100;
+    while (!status.wr_idle || wr_if[0].seg_valid || wr_if[1].seg_valid || wr_if[2].seg_valid
+           || pending.size() > 0) begin
+      @(posedge clk);
+    end
+    run(20);
+  endtask
+
+  task automatic compare();
+    foreach (expected[a]) begin
+      if (!mem.exists(a)) begin
+        fail($sformatf("byte %h never written", a));
+      end else if (mem[a] !== expected[a]) begin
+        fail($sformatf("byte %h is %h, expected %h", a, mem[a], expected[a]));
+      end
+    end
+    foreach (mem[a]) begin
+      if (!expected.exists(a)) begin
+        if (!maybe.exists(a)) begin
+          fail($sformatf("byte %h written without a strobe", a));
+        end else if (mem[a] !== maybe[a]) begin
+          fail($sformatf("byte %h is %h, expected %h", a, mem[a], maybe[a]));
+        end
+      end
+      if (forbidden.exists(a) && !maybe.exists(a)) begin
+        fail($sformatf("byte %h written in drop mode", a));
+      end
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    writes = 0;
+    b_errors = 0;
+    seen_wr_err = 0;
+    stop_seen = 1'b0;
+    foreach (fences_sent[c]) begin
+      fences_sent[c] = 0;
+      fences_done[c] = 0;
+    end
+    cfg.cfg = '0;
+    cfg.job_start = 1'b0;
+    cfg.job_active = 1'b1;
+    cfg.stop = 1'b0;
+    cfg.surface_id = '0;
+    knobs_random();
+    seg_rate = 0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    run(4);
+
+    // Random segment streams
+    for (int phase = 0; phase < 16; phase++) begin
+      knobs_random();
+      run(1500);
+    end
+    drain();
+    compare();
+
+    // Drop mode
+    stop_seen = 1'b1;
+    knobs_random();
+    fence_rate = 10;
+    run(300);
+    @(negedge clk);
+    cfg.stop = 1'b1;
+    run(1000);
+    drain();
+    @(negedge clk);
+    cfg.stop = 1'b0;
+    compare();
+
+    foreach (fences_sent[c]) begin
+      if (fences_sent[c] != fences_done[c]) begin
+        fail($sformatf("client %0d: %0d fences, %0d completed", c, fences_sent[c], fences_done[c]));
+      end
+    end
+    if (seen_wr_err != b_errors) begin
+      fail($sformatf("wr_err pulsed %0d times, expected %0d", seen_wr_err, b_errors));
+    end
+    if (errors != 0) begin
+      $fatal(1, "tb_afl_wr_dma: %0d errors", errors);
+    end
+    $display("wr_dma: %0d bursts, %0d bytes, fences %p, %0d error responses", writes,
+             expected.size(), fences_done, b_errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
