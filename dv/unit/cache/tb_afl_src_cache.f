@@ -1,0 +1,2 @@
+-f dv/unit/cache/afl_cache_sim.f
+dv/unit/cache/tb_afl_src_cache.sv

@@ -1,0 +1,30 @@
+// Checker bind for the surface cache
+
+bind afl_src_cache afl_src_cache_chk u_afl_src_cache_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .req_valid      (fp_req_in.valid),
+    .req_ready      (fp_req_in.ready),
+    .req            (fp_req_in.data),
+    .out_valid      (fp_data_out.valid),
+    .out_ready      (fp_data_out.ready),
+    .out_data       (fp_data_out.data),
+    .fill_req_valid (fill.req_valid),
+    .fill_req_ready (fill.req_ready),
+    .fill_req       (fill.req),
+    .fill_data_valid(fill.data_valid),
+    .fill_data      (fill.data),
+    .lookup_valid   (lookup_valid),
+    .lookup         (lookup),
+    .alloc_valid    (alloc_valid),
+    .alloc_ready    (alloc_ready),
+    .alloc          (alloc),
+    .release_valid  (release_valid),
+    .release_lines  (release_lines),
+    .filling        (filling),
+    .referenced     (referenced),
+    .bank_read      (bank_read),
+    .bank_write     (bank_write),
+    .latency_count  (latency_count),
+    .fill_overflow  (fill_overflow)
+);

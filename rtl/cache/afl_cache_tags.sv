@@ -1,0 +1,255 @@
+// Tags, line states and reference counts of the surface cache.
+// The lookup stage compares a request's up to ten lines against the tags of
+// their sets (the lines of one window always fall in distinct sets, so each
+// set serves at most one line). The request then waits in the allocate stage
+// while its missing lines are allocated, one per clock, to a free or
+// unreferenced way of the set that no fill is writing; its hits are counted
+// as references in its first cycle there, and each allocation starts a fill.
+module afl_cache_tags
+  import afl_pkg::*;
+  import afl_cache_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         job_start,
+    input  logic        [    SHAPES-1:0][CACHE_WAYS-1:0] shape_ways,
+    // Lookups
+    input  logic                                         in_valid,
+    output logic                                         in_ready,
+    input  lookup_t                                      in_lookup,
+    output logic                                         out_valid,
+    input  logic                                         out_ready,
+    output resolved_t                                    out_resolved,
+    // Line fills
+    output logic                                         alloc_valid,
+    input  logic                                         alloc_ready,
+    output fill_alloc_t                                  alloc,
+    input  logic                                         done_valid,
+    input  logic        [     SET_W-1:0]                 done_set,
+    input  logic        [     WAY_W-1:0]                 done_way,
+    // References released by the data stage
+    input  logic                                         release_valid,
+    input  line_slot_t  [  FP_LINES-1:0]                 release_lines,
+    // Line states
+    output logic        [CACHE_SETS-1:0][CACHE_WAYS-1:0] filling,
+    output logic        [CACHE_SETS-1:0][CACHE_WAYS-1:0] referenced
+);
+
+  // Line state
+  line_tag_t                                  tag_q         [CACHE_SETS] [CACHE_WAYS];
+  logic      [CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q;
+  logic      [CACHE_SETS-1:0][CACHE_WAYS-1:0] fill_q;
+  logic      [     REF_W-1:0]                 ref_q         [CACHE_SETS] [CACHE_WAYS];
+  logic      [     WAY_W-1:0]                 victim_ptr_q  [CACHE_SETS];
+
+  // Allocate stage
+  logic                                       held_q;
+  logic                                       fresh_q;
+  lookup_t                                    held_lookup_q;
+  logic      [  FP_LINES-1:0]                 resolved_q;
+  logic      [  FP_LINES-1:0][     WAY_W-1:0] way_q;
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage
+  // ---------------------------------------------------------------------------
+  logic      [CACHE_SETS-1:0][CACHE_WAYS-1:0] set_hit;
+  logic      [  FP_LINES-1:0]                 line_hit;
+  logic      [  FP_LINES-1:0][     WAY_W-1:0] line_way;
+  logic                                       advance;
+
+  always_comb begin
+    for (int s = 0; s < CACHE_SETS; s++) begin
+      line_tag_t probe;
+      logic probe_valid;
+      probe = '0;
+      probe_valid = 1'b0;
+      for (int l = 0; l < FP_LINES; l++) begin
+        if (in_lookup.line[l].valid && in_lookup.line[l].set == SET_W'(s)) begin
+          probe = probe | in_lookup.line[l].tag;
+          probe_valid = 1'b1;
+        end
+      end
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        set_hit[s][w] = probe_valid && valid_q[s][w] && shape_ways[in_lookup.shape[1:0]][w]
+            && tag_q[s][w] == probe;
+      end
+    end
+
+    for (int l = 0; l < FP_LINES; l++) begin
+      logic [CACHE_WAYS-1:0] hits;
+      hits = set_hit[in_lookup.line[l].set];
+      line_hit[l] = !in_lookup.line[l].valid || hits != '0;
+      line_way[l] = '0;
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        if (hits[w]) line_way[l] = line_way[l] | WAY_W'(w);
+      end
+    end
+  end
+
+  assign in_ready = !held_q || (out_valid && out_ready);
+  assign advance  = in_valid && in_ready;
+
+  // ---------------------------------------------------------------------------
+  // Allocate stage
+  // ---------------------------------------------------------------------------
+  logic [FP_LINES-1:0] pending;
+  logic [LINE_SLOT_W-1:0] miss_line;
+  logic [SET_W-1:0] miss_set;
+  line_tag_t miss_tag;
+  logic [CACHE_WAYS-1:0] candidates;
+  logic [CACHE_WAYS-1:0] free_ways;
+  logic [WAY_W-1:0] victim;
+  logic alloc_fire;
+
+  function automatic logic [WAY_W-1:0] pick_way(input logic [CACHE_WAYS-1:0] mask,
+                                                input logic [WAY_W-1:0] start);
+    logic [WAY_W-1:0] pick;
+    pick = start;
+    for (int i = CACHE_WAYS - 1; i >= 0; i--) begin
+      if (mask[start+WAY_W'(i)]) pick = start + WAY_W'(i);
+    end
+    return pick;
+  endfunction
+
+  always_comb begin
+    for (int l = 0; l < FP_LINES; l++) begin
+      pending[l] = held_lookup_q.line[l].valid && !resolved_q[l];
+    end
+    miss_line = '0;
+    for (int l = FP_LINES - 1; l >= 0; l--) begin
+      if (pending[l]) miss_line = LINE_SLOT_W'(l);
+    end
+    miss_tag = '0;
+    miss_set = '0;
+    for (int l = 0; l < FP_LINES; l++) begin
+      if (miss_line == LINE_SLOT_W'(l)) begin
+        miss_tag = held_lookup_q.line[l].tag;
+        miss_set = held_lookup_q.line[l].set;
+      end
+    end
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      candidates[w] = shape_ways[held_lookup_q.shape[1:0]][w] && !fill_q[miss_set][w]
+          && ref_q[miss_set][w] == '0;
+    end
+    free_ways = candidates & ~valid_q[miss_set];
+    victim = pick_way(free_ways != '0 ? free_ways : candidates, victim_ptr_q[miss_set]);
+  end
+
+  assign alloc_valid = held_q && pending != '0 && candidates != '0;
+  assign alloc_fire  = alloc_valid && alloc_ready;
+  assign alloc.slot  = held_lookup_q.meta.slot;
+  assign alloc.plane = held_lookup_q.meta.plane;
+  assign alloc.col   = miss_tag.col;
+  assign alloc.row   = miss_tag.row;
+  assign alloc.set   = miss_set;
+  assign alloc.way   = victim;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q  <= 1'b0;
+      fresh_q <= 1'b0;
+    end else begin
+      fresh_q <= advance;
+      if (in_ready) held_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      held_lookup_q <= in_lookup;
+      resolved_q <= line_hit;
+      way_q <= line_way;
+    end else if (alloc_fire) begin
+      for (int l = 0; l < FP_LINES; l++) begin
+        if (miss_line == LINE_SLOT_W'(l)) begin
+          resolved_q[l] <= 1'b1;
+          way_q[l] <= victim;
+        end
+      end
+    end
+  end
+
+  // Resolved request
+  assign out_valid = held_q && pending == '0;
+
+  always_comb begin
+    for (int l = 0; l < FP_LINES; l++) begin
+      out_resolved.line[l].valid = held_lookup_q.line[l].valid;
+      out_resolved.line[l].set = held_lookup_q.line[l].set;
+      out_resolved.line[l].way = way_q[l];
+      out_resolved.swap[l] = shape_even(held_lookup_q.shape) && held_lookup_q.line[l].set[SET_W-1];
+    end
+    out_resolved.word  = held_lookup_q.word;
+    out_resolved.steer = held_lookup_q.steer;
+    out_resolved.meta  = held_lookup_q.meta;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line state update
+  // ---------------------------------------------------------------------------
+  logic [CACHE_SETS-1:0][CACHE_WAYS-1:0] ref_inc;
+  logic [CACHE_SETS-1:0][CACHE_WAYS-1:0] ref_dec;
+
+  always_comb begin
+    ref_inc = '0;
+    ref_dec = '0;
+    for (int l = 0; l < FP_LINES; l++) begin
+      if (held_q && fresh_q && held_lookup_q.line[l].valid && resolved_q[l]) begin
+        ref_inc[held_lookup_q.line[l].set][way_q[l]] = 1'b1;
+      end
+      if (release_valid && release_lines[l].valid) begin
+        ref_dec[release_lines[l].set][release_lines[l].way] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      fill_q  <= '0;
+      for (int s = 0; s < CACHE_SETS; s++) begin
+        victim_ptr_q[s] <= '0;
+        for (int w = 0; w < CACHE_WAYS; w++) ref_q[s][w] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < CACHE_SETS; s++) begin
+        for (int w = 0; w < CACHE_WAYS; w++) begin
+          if (alloc_fire && miss_set == SET_W'(s) && victim == WAY_W'(w)) begin
+            ref_q[s][w] <= REF_W'(1);
+          end else begin
+            ref_q[s][w] <= ref_q[s][w] + REF_W'(ref_inc[s][w]) - REF_W'(ref_dec[s][w]);
+          end
+        end
+      end
+      if (done_valid) begin
+        fill_q[done_set][done_way] <= 1'b0;
+      end
+      if (alloc_fire) begin
+        valid_q[miss_set][victim] <= 1'b1;
+        fill_q[miss_set][victim] <= 1'b1;
+        victim_ptr_q[miss_set] <= victim + 1'b1;
+      end
+      if (job_start) begin
+        valid_q <= '0;
+        fill_q  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      tag_q[miss_set][victim] <= miss_tag;
+    end
+  end
+
+  assign filling = fill_q;
+
+  always_comb begin
+    for (int s = 0; s < CACHE_SETS; s++) begin
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        referenced[s][w] = ref_q[s][w] != '0;
+      end
+    end
+  end
+
+endmodule

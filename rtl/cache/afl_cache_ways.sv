@@ -1,0 +1,114 @@
+// Way assignment to line shapes.
+// At job start every line shape in use gets one way, and the remaining ways
+// are handed out one per clock to the shape with the most streams per way
+// (enabled slot planes), as in a highest-averages election. Each shape then
+// owns a contiguous range of ways, and lookups wait until the ranges are set.
+module afl_cache_ways
+  import afl_pkg::*;
+  import afl_cache_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+           afl_cfg_if.unit                              cfg,
+    output logic           [SHAPES-1:0][CACHE_WAYS-1:0] shape_ways,
+    output logic                                        ready
+);
+
+  localparam int unsigned StreamW = $clog2(NUM_SLOTS * PLANES + 1);
+  localparam int unsigned CountW = $clog2(CACHE_WAYS + 1);
+
+  typedef enum logic [1:0] {
+    IDLE,
+    COUNT,
+    SHARE,
+    DONE
+  } state_e;
+
+  state_e state_q;
+  logic [SHAPES-1:0][StreamW-1:0] streams;
+  logic [SHAPES-1:0][StreamW-1:0] streams_q;
+  logic [SHAPES-1:0][CountW-1:0] ways_q;
+  logic [CountW-1:0] spare_q;
+  logic [1:0] best;
+  logic any_stream;
+
+  // Streams per shape
+  always_comb begin
+    streams = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (cfg.cfg.slot[s].ctrl.enable) begin
+        streams[cfg.cfg.slot[s].fmt.line_shape[1:0]] +=
+            StreamW'(plane_count(cfg.cfg.slot[s].fmt.pixel_format));
+      end
+    end
+  end
+
+  // Shape with the highest streams per way after one more way
+  always_comb begin
+    best = '0;
+    any_stream = 1'b0;
+    for (int k = 0; k < SHAPES; k++) begin
+      logic [2*CountW+StreamW-1:0] mine;
+      logic [2*CountW+StreamW-1:0] theirs;
+      mine = (2 * CountW + StreamW)'(streams_q[k]) * ((2 * CountW + StreamW)'(ways_q[best]) + 1'b1);
+      theirs = (2 * CountW + StreamW)'(streams_q[best]) * ((2 * CountW + StreamW)'(ways_q[k]) + 1'b1);
+      if (streams_q[k] != '0 && (!any_stream || mine > theirs)) begin
+        best = 2'(k);
+      end
+      any_stream = any_stream || streams_q[k] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= IDLE;
+      streams_q <= '0;
+      ways_q <= '0;
+      spare_q <= '0;
+    end else if (cfg.job_start) begin
+      state_q   <= COUNT;
+      streams_q <= streams;
+    end else begin
+      case (state_q)
+        COUNT: begin
+          logic [CountW-1:0] used;
+          used = '0;
+          for (int k = 0; k < SHAPES; k++) begin
+            ways_q[k] <= CountW'(streams_q[k] != '0);
+            used += CountW'(streams_q[k] != '0);
+          end
+          spare_q <= CountW'(CACHE_WAYS) - used;
+          state_q <= SHARE;
+        end
+        SHARE: begin
+          if (spare_q == '0 || !any_stream) begin
+            state_q <= DONE;
+          end else begin
+            ways_q[best] <= ways_q[best] + 1'b1;
+            spare_q <= spare_q - 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Contiguous way ranges
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shape_ways <= '0;
+    end else if (state_q == SHARE) begin
+      logic [CountW:0] start;
+      start = '0;
+      for (int k = 0; k < SHAPES; k++) begin
+        for (int w = 0; w < CACHE_WAYS; w++) begin
+          shape_ways[k][w] <= (CountW + 1)'(w) >= start && (CountW + 1)'(w) < start + ways_q[k];
+        end
+        start += (CountW + 1)'(ways_q[k]);
+      end
+    end
+  end
+
+  assign ready = state_q == DONE && !cfg.job_start;
+
+endmodule
