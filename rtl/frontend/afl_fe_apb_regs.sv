@@ -1,0 +1,246 @@
+// APB register file, interrupt and status registers
+//
+// Reads are decoded in the setup phase and returned from flops, so every
+// access completes with zero wait states. The register file also keeps the
+// refused-doorbell count, the status of the last finished job, the sticky
+// FP16 warnings and the interrupt events.
+module afl_fe_apb_regs
+  import afl_pkg::*;
+  import afl_fe_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // APB
+    input  logic           [       APB_AW-1:0] paddr,
+    input  logic                               psel,
+    input  logic                               penable,
+    input  logic                               pwrite,
+    input  logic           [       APB_DW-1:0] pwdata,
+    input  logic           [              3:0] pstrb,
+    output logic           [       APB_DW-1:0] prdata,
+    output logic                               pready,
+    output logic                               pslverr,
+    output logic                               irq,
+    // Doorbell queue
+    output logic                               doorbell_push,
+    output logic           [       ADDR_W-1:0] doorbell_addr,
+    input  logic                               queue_full,
+    input  logic           [QUEUE_COUNT_W-1:0] queue_count,
+    input  logic           [        SEQ_W-1:0] next_seq,
+    // Jobs
+    output logic                               abort,
+    input  logic                               job_active,
+    input  logic                               aborting,
+    input  logic                               discard,
+    input  logic                               report_valid,
+    input  afl_fe_report_t                     report,
+    input  logic           [             31:0] cycle_count,
+    // Warnings, one pulse per event
+    input  logic           [WARN_STAGES*3-1:0] warn_in
+);
+
+  localparam logic [APB_AW-1:0] AddrId = 12'h000;
+  localparam logic [APB_AW-1:0] AddrVersion = 12'h004;
+  localparam logic [APB_AW-1:0] AddrBuild = 12'h008;
+  localparam logic [APB_AW-1:0] AddrCtrl = 12'h010;
+  localparam logic [APB_AW-1:0] AddrDoorbell = 12'h014;
+  localparam logic [APB_AW-1:0] AddrDoorbellHi = 12'h018;
+  localparam logic [APB_AW-1:0] AddrQueueStatus = 12'h01C;
+  localparam logic [APB_AW-1:0] AddrRefused = 12'h020;
+  localparam logic [APB_AW-1:0] AddrLastStatus = 12'h030;
+  localparam logic [APB_AW-1:0] AddrLastTag = 12'h034;
+  localparam logic [APB_AW-1:0] AddrLastCycles = 12'h038;
+  localparam logic [APB_AW-1:0] AddrCycleCount = 12'h03C;
+  localparam logic [APB_AW-1:0] AddrWarn = 12'h040;
+  localparam logic [APB_AW-1:0] AddrIrqRaw = 12'h050;
+  localparam logic [APB_AW-1:0] AddrIrqMask = 12'h054;
+  localparam logic [APB_AW-1:0] AddrIrqStatus = 12'h058;
+
+  localparam logic [31:0] IdValue = 32'h4146_4C56;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] BuildValue = {
+    8'(CACHE_KB), 6'(TRACKER_ENTRIES), HAS_MESH, HAS_TNR, 8'(AXI_DW / 8), 4'(PPC), 4'(NUM_SLOTS)
+  };
+
+  localparam int unsigned IrqBits = 5;
+  localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqError = 1;
+  localparam int unsigned IrqAborted = 2;
+  localparam int unsigned IrqRefused = 3;
+  localparam int unsigned IrqWarn = 4;
+  localparam int unsigned WarnBits = WARN_STAGES * 3;
+
+  logic ready_q;
+  logic setup;
+  logic access;
+  logic write_access;
+  logic [APB_DW-1:0] read_data;
+  logic [APB_DW-1:0] prdata_q;
+  logic doorbell_bad_q;
+  logic doorbell_full_q;
+  logic doorbell_write;
+  logic [31:0] byte_mask;
+
+  logic [7:0] doorbell_hi_q;
+  logic [31:0] refused_q;
+  logic [1:0] last_end_q;
+  logic last_valid_q;
+  logic [SLOT_W-1:0] last_slot_q;
+  logic last_slot_valid_q;
+  logic [7:0] last_code_q;
+  logic [SEQ_W-1:0] last_seq_q;
+  logic [31:0] last_tag_q;
+  logic [31:0] last_cycles_q;
+  logic [WarnBits-1:0] warn_q;
+  logic [IrqBits-1:0] irq_raw_q;
+  logic [IrqBits-1:0] irq_mask_q;
+  logic [IrqBits-1:0] irq_set;
+  logic [IrqBits-1:0] irq_clear;
+  logic [WarnBits-1:0] warn_clear;
+  logic refused;
+  logic [IrqBits-1:0] irq_status;
+
+  // Handshake
+  assign setup = psel && !penable;
+  assign access = psel && penable && pready;
+  assign write_access = access && pwrite;
+  assign byte_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // No transfer completes while the block is held in reset.
+  assign pready = ready_q && rst_n;
+
+  // Read decode
+  always_comb begin
+    read_data = '0;
+    case (paddr)
+      AddrId: read_data = IdValue;
+      AddrVersion: read_data = VersionValue;
+      AddrBuild: read_data = BuildValue;
+      AddrDoorbellHi: read_data = {24'd0, doorbell_hi_q};
+      AddrQueueStatus: read_data = {next_seq, 10'd0, aborting, queue_full, job_active, queue_count};
+      AddrRefused: read_data = refused_q;
+      AddrLastStatus:
+      read_data = {
+        last_seq_q, last_code_q, last_slot_valid_q, last_slot_q, 1'b0, last_valid_q, last_end_q
+      };
+      AddrLastTag: read_data = last_tag_q;
+      AddrLastCycles: read_data = last_cycles_q;
+      AddrCycleCount: read_data = cycle_count;
+      AddrWarn: read_data = 32'(warn_q);
+      AddrIrqRaw: read_data = 32'(irq_raw_q);
+      AddrIrqMask: read_data = 32'(irq_mask_q);
+      AddrIrqStatus: read_data = 32'(irq_status);
+      default: read_data = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prdata_q        <= '0;
+      doorbell_bad_q  <= 1'b0;
+      doorbell_full_q <= 1'b0;
+    end else if (setup) begin
+      prdata_q        <= pwrite ? '0 : read_data;
+      doorbell_bad_q  <= pwrite && paddr == AddrDoorbell && pwdata[4:0] != '0;
+      doorbell_full_q <= pwrite && paddr == AddrDoorbell && queue_full;
+    end
+  end
+
+  // A misaligned doorbell is an error before it is a refusal.
+  assign prdata = prdata_q;
+  assign pslverr = access && (doorbell_bad_q || doorbell_full_q);
+
+  // Doorbell and abort
+  assign doorbell_write = write_access && paddr == AddrDoorbell;
+  assign doorbell_push = doorbell_write && !doorbell_bad_q && !doorbell_full_q;
+  assign doorbell_addr = {doorbell_hi_q, pwdata};
+  assign refused = doorbell_write && !doorbell_bad_q && doorbell_full_q;
+  assign abort = write_access && paddr == AddrCtrl && pwdata[0];
+
+  // Writable registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      doorbell_hi_q <= '0;
+      irq_mask_q    <= '1;
+      refused_q     <= '0;
+    end else begin
+      if (write_access && paddr == AddrDoorbellHi && pstrb[0]) begin
+        doorbell_hi_q <= pwdata[7:0];
+      end
+      if (write_access && paddr == AddrIrqMask && pstrb[0]) begin
+        irq_mask_q <= pwdata[IrqBits-1:0];
+      end
+      if (refused) begin
+        refused_q <= refused_q + 1'b1;
+      end
+    end
+  end
+
+  // Last job
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_end_q        <= '0;
+      last_valid_q      <= 1'b0;
+      last_slot_q       <= '0;
+      last_slot_valid_q <= 1'b0;
+      last_code_q       <= '0;
+      last_seq_q        <= '0;
+      last_tag_q        <= '0;
+      last_cycles_q     <= '0;
+    end else if (report_valid) begin
+      last_end_q        <= report.end_state;
+      last_valid_q      <= 1'b1;
+      last_slot_q       <= report.slot;
+      last_slot_valid_q <= report.slot_valid;
+      last_code_q       <= report.code;
+      last_seq_q        <= report.seq;
+      last_tag_q        <= report.tag;
+      last_cycles_q     <= report.cycles;
+    end
+  end
+
+  // Warnings
+  assign warn_clear = write_access && paddr == AddrWarn ? WarnBits'(pwdata & byte_mask) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      warn_q <= '0;
+    end else begin
+      warn_q <= (warn_q & ~warn_clear) | warn_in;
+    end
+  end
+
+  // Interrupt events
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqDone] = report_valid && report.end_state == END_DONE;
+    irq_set[IrqError] = report_valid &&
+        (report.end_state == END_CONFIG_ERR || report.end_state == END_BUS_ERR);
+    irq_set[IrqAborted] = discard || (report_valid && report.end_state == END_ABORTED);
+    irq_set[IrqRefused] = refused;
+    irq_set[IrqWarn] = |(warn_in & ~warn_q);
+  end
+
+  assign irq_clear = write_access && (paddr == AddrIrqRaw || paddr == AddrIrqStatus) && pstrb[0] ?
+      pwdata[IrqBits-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_raw_q <= '0;
+    end else begin
+      irq_raw_q <= (irq_raw_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  assign irq_status = irq_raw_q & ~irq_mask_q;
+  assign irq = |irq_status;
+
+endmodule

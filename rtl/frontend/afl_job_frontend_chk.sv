@@ -1,0 +1,78 @@
+// Assertions for afl_job_frontend
+module afl_job_frontend_chk
+  import afl_pkg::*;
+  import afl_fe_pkg::*;
+(
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     psel,
+    input logic                                                     penable,
+    input logic                                                     pready,
+    input logic                                                     pslverr,
+    input logic      [QUEUE_COUNT_W-1:0]                            queue_count,
+    input afl_desc_t                                                cfg_bank,
+    input logic      [   DESC_SLOTS-1:0][PLANES-1:0][SURF_ID_W-1:0] surface_id,
+    input logic                                                     job_start,
+    input logic                                                     job_active,
+    input logic                                                     stop,
+    input logic                                                     rd_req_valid,
+    input logic                                                     rd_req_ready,
+    input logic      [       ADDR_W-1:0]                            rd_req_addr,
+    input logic      [              7:0]                            rd_req_len,
+    input logic      [     RD_TAG_W-1:0]                            rd_req_tag,
+    input logic                                                     table_push,
+    input logic                                                     table_fifo_ready
+);
+
+  // APB
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  a_pslverr_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready);
+
+  // Queue
+  a_queue_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= QUEUE_COUNT_W'(DOORBELL_DEPTH));
+
+  // Active bank
+  a_bank_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) job_active && !job_start |-> $stable(
+      cfg_bank
+  ) && $stable(
+      surface_id
+  ));
+
+  a_start_between_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_active && !$past(
+      job_active
+  ));
+
+  a_stop_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> job_active);
+
+  // Read requests
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req_addr
+  ) && $stable(
+      rd_req_len
+  ) && $stable(
+      rd_req_tag
+  ));
+
+  a_req_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> rd_req_addr[4:0] == '0 &&
+      13'(rd_req_addr[11:0]) + 13'((32'(rd_req_len) + 1) * AXI_BYTES) <= 13'h1000 &&
+      (32'(rd_req_len) + 1) * AXI_BYTES <= MAX_BURST_BYTES);
+
+  // Table beats always find room
+  a_table_room :
+  assert property (@(posedge clk) disable iff (!rst_n) table_push |-> table_fifo_ready);
+
+  c_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) stop);
+
+endmodule
