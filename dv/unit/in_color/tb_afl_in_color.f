@@ -1,0 +1,18 @@
+rtl/pkg/afl_pkg.sv
+rtl/if/afl_cfg_if.sv
+rtl/if/afl_status_if.sv
+rtl/if/afl_stream_if.sv
+rtl/if/afl_tbl_wr_if.sv
+-f dv/unit/common/afl_common_sim.f
+rtl/common/fp16/afl_fp16_pkg.sv
+rtl/common/fp16/afl_fp16_from_u16.sv
+rtl/in_color/afl_in_color_delay.sv
+rtl/in_color/afl_in_color_matrix.sv
+rtl/in_color/afl_in_color_lut.sv
+rtl/in_color/afl_in_color_tone.sv
+rtl/in_color/afl_in_color_to_fp16.sv
+rtl/in_color/afl_in_color.sv
+rtl/in_color/afl_in_color_chk.sv
+rtl/in_color/afl_in_color_bind.sv
+dv/unit/fp16/afl_fp16_model_pkg.sv
+dv/unit/in_color/tb_afl_in_color.sv

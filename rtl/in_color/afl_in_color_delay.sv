@@ -1,0 +1,41 @@
+// Valid and payload delay line with a shared clock enable
+module afl_in_color_delay #(
+    parameter int unsigned WIDTH   = 8,
+    parameter int unsigned LATENCY = 1
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             en,
+    input  logic             in_valid,
+    input  logic [WIDTH-1:0] in_data,
+    output logic             out_valid,
+    output logic [WIDTH-1:0] out_data
+);
+
+  logic [LATENCY-1:0] valid_q;
+  logic [  WIDTH-1:0] data_q  [LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (en) begin
+      valid_q[0] <= in_valid;
+      for (int s = 1; s < LATENCY; s++) begin
+        valid_q[s] <= valid_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      data_q[0] <= in_data;
+      for (int s = 1; s < LATENCY; s++) begin
+        data_q[s] <= data_q[s-1];
+      end
+    end
+  end
+
+  assign out_valid = valid_q[LATENCY-1];
+  assign out_data  = data_q[LATENCY-1];
+
+endmodule
