@@ -15,5 +15,11 @@ bind afl_rd_dma afl_rd_dma_chk u_afl_rd_dma_chk (
     .fill_req_valid (fill.req_valid),
     .fill_req_ready (fill.req_ready),
     .fill_data_valid(fill.data_valid),
-    .fill_line_done (fill.data.line_done)
+    .fill_line_done (fill.data.line_done),
+    .fill_half      (fill.data.half),
+    .fill_set       (fill.data.set),
+    .fill_way       (fill.data.way),
+    .fill_word      (fill.data.word),
+    .pair_push      (u_tracker.pair_push),
+    .pair_ready     (u_tracker.pair_ready)
 );

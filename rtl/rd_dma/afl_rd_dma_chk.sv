@@ -2,21 +2,27 @@
 module afl_rd_dma_chk
   import afl_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              arvalid,
-    input logic              arready,
-    input logic [ARID_W-1:0] arid,
-    input logic [ADDR_W-1:0] araddr,
-    input logic [       7:0] arlen,
-    input logic              rvalid,
-    input logic              rready,
-    input logic [ARID_W-1:0] rid,
-    input logic              rlast,
-    input logic              fill_req_valid,
-    input logic              fill_req_ready,
-    input logic              fill_data_valid,
-    input logic              fill_line_done
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          arvalid,
+    input logic                          arready,
+    input logic [            ARID_W-1:0] arid,
+    input logic [            ADDR_W-1:0] araddr,
+    input logic [                   7:0] arlen,
+    input logic                          rvalid,
+    input logic                          rready,
+    input logic [            ARID_W-1:0] rid,
+    input logic                          rlast,
+    input logic                          fill_req_valid,
+    input logic                          fill_req_ready,
+    input logic                          fill_data_valid,
+    input logic                          fill_line_done,
+    input logic                          fill_half,
+    input logic [                   3:0] fill_set,
+    input logic [$clog2(CACHE_WAYS)-1:0] fill_way,
+    input logic [                   2:0] fill_word,
+    input logic                          pair_push,
+    input logic                          pair_ready
 );
 
   localparam int unsigned Ids = 1 << ARID_W;
@@ -100,6 +106,29 @@ module afl_rd_dma_chk
   a_fill_done_has_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_data_valid && fill_line_done |-> lines_q != '0);
+
+  // Word halves
+  a_fill_upper_after_lower :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_data_valid && fill_half |-> $past(
+      fill_data_valid && !fill_half
+  ) && $past(
+      fill_set
+  ) == fill_set && $past(
+      fill_way
+  ) == fill_way && $past(
+      fill_word
+  ) == fill_word);
+
+  a_fill_lower_then_upper :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_data_valid && !fill_half && AXI_DW < WORD_W |=> fill_data_valid && fill_half);
+
+  a_fill_no_half_on_wide_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_data_valid && AXI_DW == WORD_W |-> !fill_half);
+
+  a_pair_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_push |-> pair_ready);
 
   c_ar_stall :
   cover property (@(posedge clk) disable iff (!rst_n) arvalid && !arready);

@@ -6,7 +6,9 @@
 // lands in the line, and every R beat advances that pointer, so beats of
 // different bursts may interleave. An entry is freed once the issuer has left
 // its line and every burst has returned its last beat, so its IDs are never
-// reused while outstanding.
+// reused while outstanding. On the 128-bit bus the lower half of each word is
+// held in a RAM until its upper half arrives, and the pair goes out to the
+// cache on consecutive cycles.
 module afl_rd_tracker
   import afl_pkg::*;
 (
@@ -114,6 +116,14 @@ module afl_rd_tracker
   logic beat_line_done;
   logic [Bursts-1:0] beat_mask;
 
+  // Half pairing
+  logic [Entries-1:0] line_sent;
+  // Only the bound checker reads these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pair_push;
+  logic pair_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Allocation
   assign accept = fill.req_valid && fill.req_ready;
   assign fill.req_ready = ready_q && queue_in_ready;
@@ -128,7 +138,7 @@ module afl_rd_tracker
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      release_entry[e] = !free_q[e] && !expanding_q[e] && pending_q[e] == '0;
+      release_entry[e] = !free_q[e] && !expanding_q[e] && pending_q[e] == '0 && line_sent[e];
     end
   end
 
@@ -297,24 +307,193 @@ module afl_rd_tracker
   end
 
   // Fill data
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fill.data_valid <= 1'b0;
-    end else begin
-      fill.data_valid <= beat_valid;
-    end
-  end
+  if (WordBeats == 1) begin : g_word_beats
 
-  always_ff @(posedge clk) begin
-    if (beat_valid) begin
-      fill.data.data <= beat_data;
-      fill.data.set <= set_q[beat_entry];
-      fill.data.way <= way_q[beat_entry];
-      fill.data.word <= 3'(beat_pointer >> HalfBits);
-      fill.data.half <= HalfBits != 0 && beat_pointer[0];
-      fill.data.line_done <= beat_line_done;
-      fill.data.err <= beat_err;
+    assign line_sent  = '1;
+    assign pair_push  = 1'b0;
+    assign pair_ready = 1'b1;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fill.data_valid <= 1'b0;
+      end else begin
+        fill.data_valid <= beat_valid;
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (beat_valid) begin
+        fill.data.data <= beat_data;
+        fill.data.set <= set_q[beat_entry];
+        fill.data.way <= way_q[beat_entry];
+        fill.data.word <= 3'(beat_pointer);
+        fill.data.half <= 1'b0;
+        fill.data.line_done <= beat_line_done;
+        fill.data.err <= beat_err;
+      end
+    end
+
+  end else begin : g_half_beats
+
+    // The cache builds a word from two fill beats in a row, but the bus may
+    // put beats of other bursts between the halves of a word. Each completed
+    // pair is queued and sent as two beats in a row. An entry is released
+    // only after its last pair has been sent, so the cache never has more
+    // lines open than there are entries.
+    //
+    // Fill beats have no backpressure, so the queue must never fill. Queued
+    // halves plus held lower halves can only grow while the queue output is
+    // idle, which keeps their sum within SlotCount plus the pipeline latency.
+    // The depth holds half of that in pairs, with margin.
+    localparam int unsigned SlotWidth = EntryWidth + BurstWidth;
+    localparam int unsigned PairDepth = SlotCount / 2 + 8;
+
+    typedef struct packed {
+      logic [AXI_DW-1:0] data;
+      logic              err;
+    } half_t;
+
+    typedef struct packed {
+      entry_t              entry;
+      logic [3:0]          set;
+      logic [WayWidth-1:0] way;
+      logic [2:0]          word;
+      logic                line_done;
+    } place_t;
+
+    typedef struct packed {
+      half_t  lower;
+      half_t  upper;
+      place_t place;
+    } pair_t;
+
+    logic [SlotWidth-1:0] slot;
+    logic lower_beat;
+    logic upper_beat;
+    half_t held;
+    logic upper_valid_q;
+    half_t upper_q;
+    place_t place_q;
+    logic pair_valid_q;
+    pair_t pair_q;
+    logic out_valid;
+    logic out_pop;
+    pair_t out_pair;
+    logic out_upper_q;
+    logic [Entries-1:0] open_q;
+    // Occupancy is checked through in_ready alone.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(PairDepth+1)-1:0] pair_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Lower halves held by slot
+    assign slot = {beat_entry, beat_burst};
+    assign lower_beat = beat_valid && !beat_pointer[0];
+    assign upper_beat = beat_valid && beat_pointer[0];
+
+    afl_ram_1r1w #(
+        .WIDTH($bits(half_t)),
+        .DEPTH(SlotCount)
+    ) u_held (
+        .clk    (clk),
+        .wr_en  (lower_beat),
+        .wr_addr(slot),
+        .wr_data({beat_data, beat_err}),
+        .rd_en  (upper_beat),
+        .rd_addr(slot),
+        .rd_data(held)
+    );
+
+    // Upper half and its lower from the RAM
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        upper_valid_q <= 1'b0;
+        pair_valid_q  <= 1'b0;
+      end else begin
+        upper_valid_q <= upper_beat;
+        pair_valid_q  <= upper_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (upper_beat) begin
+        upper_q <= '{data: beat_data, err: beat_err};
+        place_q <= '{
+            entry: beat_entry,
+            set: set_q[beat_entry],
+            way: way_q[beat_entry],
+            word: 3'(beat_pointer >> HalfBits),
+            line_done: beat_line_done
+        };
+      end
+      if (upper_valid_q) begin
+        pair_q <= '{lower: held, upper: upper_q, place: place_q};
+      end
+    end
+
+    // Pair queue
+    assign pair_push = pair_valid_q;
+
+    afl_fifo #(
+        .WIDTH($bits(pair_t)),
+        .DEPTH(PairDepth)
+    ) u_pair_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (pair_push),
+        .in_ready (pair_ready),
+        .in_data  (pair_q),
+        .out_valid(out_valid),
+        .out_ready(out_pop),
+        .out_data (out_pair),
+        .count    (pair_count)
+    );
+
+    // Lower then upper
+    assign out_pop = out_valid && out_upper_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_upper_q <= 1'b0;
+        fill.data_valid <= 1'b0;
+      end else begin
+        if (out_valid) begin
+          out_upper_q <= !out_upper_q;
+        end
+        fill.data_valid <= out_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (out_valid) begin
+        fill.data.data <= out_upper_q ? out_pair.upper.data : out_pair.lower.data;
+        fill.data.err <= out_upper_q ? out_pair.upper.err : out_pair.lower.err;
+        fill.data.set <= out_pair.place.set;
+        fill.data.way <= out_pair.place.way;
+        fill.data.word <= out_pair.place.word;
+        fill.data.half <= out_upper_q;
+        fill.data.line_done <= out_upper_q && out_pair.place.line_done;
+      end
+    end
+
+    // Lines with a pair still to send
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        open_q <= '0;
+      end else begin
+        for (int unsigned e = 0; e < Entries; e++) begin
+          if (alloc_onehot[e]) begin
+            open_q[e] <= 1'b1;
+          end else if (out_pop && out_pair.place.line_done
+                       && out_pair.place.entry == entry_t'(e)) begin
+            open_q[e] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    assign line_sent = ~open_q;
+
   end
 
   assign idle = &free_q;

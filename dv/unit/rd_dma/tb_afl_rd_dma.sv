@@ -65,6 +65,8 @@ module tb_afl_rd_dma;
   int r_stall_rate;
   int interleave_rate;
   bit oldest_first;
+  bit lower_first;
+  bit hold_uppers;
   int error_rate;
   int fill_rate;
   int client_rate;
@@ -86,6 +88,10 @@ module tb_afl_rd_dma;
   int client_open[RD_CLIENTS];
   int client_done[RD_CLIENTS];
   int pixel_open;
+  int split_words;
+  int split_words_max;
+  bit last_fill_valid;
+  afl_fill_data_t last_fill;
 
   afl_rd_dma u_dut (
       .clk         (clk),
@@ -173,6 +179,12 @@ module tb_afl_rd_dma;
       arready <= $urandom_range(0, 99) < ar_ready_rate;
 
       if (rvalid && rready) begin
+        if (WordBeats > 1 && !rid[ARID_W-1]) begin
+          split_words += bursts[current].beat % 2 == 0 ? 1 : -1;
+          if (split_words > split_words_max) begin
+            split_words_max = split_words;
+          end
+        end
         bursts[current].beat++;
         if (rlast) begin
           bursts.delete(current);
@@ -185,11 +197,30 @@ module tb_afl_rd_dma;
         current = -1;
       end
       if (current < 0) begin
-        foreach (bursts[i]) begin
-          if (bursts[i].due <= cycle) begin
-            ready_count++;
-            if (oldest_first ? pick < 0 : $urandom_range(1, ready_count) == 1) begin
-              pick = i;
+        // Lower halves of fill words first. Holding upper halves while any
+        // lower half is due or on its way keeps as many words split as the
+        // bus allows.
+        automatic bit hold_upper = hold_uppers && arvalid;
+        if (lower_first) begin
+          foreach (bursts[i]) begin
+            if (!bursts[i].id[ARID_W-1] && bursts[i].beat % 2 == 0) begin
+              hold_upper |= hold_uppers;
+              if (bursts[i].due <= cycle) begin
+                ready_count++;
+                if ($urandom_range(1, ready_count) == 1) begin
+                  pick = i;
+                end
+              end
+            end
+          end
+        end
+        if (pick < 0) begin
+          foreach (bursts[i]) begin
+            if (bursts[i].due <= cycle && !(hold_upper && !bursts[i].id[ARID_W-1])) begin
+              ready_count++;
+              if (oldest_first ? pick < 0 : $urandom_range(1, ready_count) == 1) begin
+                pick = i;
+              end
             end
           end
         end
@@ -276,6 +307,41 @@ module tb_afl_rd_dma;
           end
         end
       end
+    end
+  end
+
+  // Word halves in a row
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_fill_valid = 1'b0;
+    end else begin
+      automatic
+      bit
+      same_word = last_fill.set == fill.data.set && last_fill.way == fill.data.way
+          && last_fill.word == fill.data.word;
+      if (WordBeats == 1) begin
+        if (fill.data_valid && fill.data.half) begin
+          fail("half flag set on the wide bus");
+        end
+      end else if (last_fill_valid && !last_fill.half) begin
+        if (!fill.data_valid || !fill.data.half || !same_word) begin
+          fail($sformatf(
+               "lower half of set %0d way %0d word %0d not followed by its upper half",
+               last_fill.set,
+               last_fill.way,
+               last_fill.word
+               ));
+        end
+      end else if (fill.data_valid && fill.data.half) begin
+        fail($sformatf(
+             "upper half of set %0d way %0d word %0d without its lower half",
+             fill.data.set,
+             fill.data.way,
+             fill.data.word
+             ));
+      end
+      last_fill_valid = fill.data_valid;
+      last_fill = fill.data;
     end
   end
 
@@ -464,6 +530,8 @@ module tb_afl_rd_dma;
     r_stall_rate = $urandom_range(0, 40);
     interleave_rate = $urandom_range(0, 60);
     oldest_first = 1'b0;
+    lower_first = 1'b0;
+    hold_uppers = 1'b0;
     error_rate = $urandom_range(0, 1);
     fill_rate = $urandom_range(20, 100);
     client_rate = $urandom_range(0, 30);
@@ -480,6 +548,8 @@ module tb_afl_rd_dma;
     r_stall_rate = 0;
     interleave_rate = 0;
     oldest_first = 1'b1;
+    lower_first = 1'b0;
+    hold_uppers = 1'b0;
     error_rate = 0;
     fill_rate = 100;
     client_rate = 0;
@@ -506,6 +576,8 @@ module tb_afl_rd_dma;
     expected_rd_err = 0;
     seen_rd_err = 0;
     pixel_open = 0;
+    split_words = 0;
+    split_words_max = 0;
     foreach (client_open[c]) begin
       client_open[c] = 0;
       client_done[c] = 0;
@@ -550,6 +622,36 @@ module tb_afl_rd_dma;
       drain();
     end
 
+    // Fill beats interleaved beat by beat. Phase 0 is random, phases 1 and 3
+    // hold upper halves back while lower halves are on their way, and phase
+    // 2 sends a full tracker's lower halves ahead of a run of upper halves,
+    // which fills the pairing queue furthest.
+    for (int phase = 0; phase < 4; phase++) begin
+      knobs_random();
+      interleave_rate = 100;
+      shape_sel = phase % 2 == 0 ? 0 : -1;
+      straddle = $urandom_range(0, 1);
+      full_lines = phase % 2 == 0;
+      if (phase == 1) begin
+        lower_first = 1'b1;
+        hold_uppers = 1'b1;
+      end else if (phase >= 2) begin
+        lower_first = 1'b1;
+        hold_uppers = phase == 3;
+        latency_min = phase == 2 ? 200 : 100;
+        latency_max = phase == 2 ? 200 : 400;
+        ar_ready_rate = 100;
+        r_stall_rate = 0;
+        fill_rate = 100;
+        client_rate = 0;
+      end
+      run(4000);
+      drain();
+    end
+    if (WordBeats > 1 && split_words_max < TRACKER_ENTRIES * 6) begin
+      fail($sformatf("at most %0d fill words were split at once", split_words_max));
+    end
+
     // Bandwidth
     measure("256Bx1", 3, 90);
     measure("32Bx8", 0, 90);
@@ -565,6 +667,9 @@ module tb_afl_rd_dma;
     end
     $display("rd_dma: %0d lines, %0d fill beats, client reads %p, %0d error beats", lines_done,
              fill_beats, client_done, expected_rd_err);
+    if (WordBeats > 1) begin
+      $display("rd_dma: up to %0d fill words split on the bus at once", split_words_max);
+    end
     $display("PASS");
     $finish;
   end
