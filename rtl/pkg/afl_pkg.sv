@@ -765,6 +765,7 @@ package afl_pkg;
     logic              pass_end;   // last item of the pass
     logic              tile_first; // item belongs to the tile's first pass
     logic              tile_last;  // item belongs to the tile's last pass
+    logic              job_last;   // item belongs to the job's last pass
     logic              background;
     afl_coord_t        tile_x;
     afl_coord_t        tile_y;

@@ -1,0 +1,409 @@
+// Unit test of afl_geom: random passes, clear rectangles and scale settings
+// against a per-pixel model of the walk and of the source position rule
+module tb_afl_geom;
+  import afl_pkg::*;
+  import afl_src_pkg::*;
+
+  localparam int FillCycles = 30;
+  localparam int unsigned TimeoutCycles = 2_000_000;
+  localparam int unsigned Jobs = 12;
+  localparam int unsigned PassesPerJob = 30;
+  localparam int unsigned Area = 512;
+  localparam longint Unit = 64'h1_0000;
+  localparam longint Lanes = longint'(PPC);
+
+  logic clk;
+  logic rst_n;
+
+  afl_cfg_if cfg (.clk(clk));
+  afl_stream_if #(.T(afl_pass_t)) pass_s (.clk(clk));
+  afl_stream_if #(.T(afl_fp_req_t)) req_s (.clk(clk));
+  afl_rd_client_if mesh (.clk(clk));
+
+  afl_geom u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .pass_in   (pass_s),
+      .fp_req_out(req_s),
+      .mesh_rd   (mesh)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Expected requests
+  afl_fp_req_t expected[$];
+  int errors;
+  int cycle;
+  int items;
+  int filled;
+  int in_rate;
+  int out_rate;
+  bit general;
+
+  function automatic longint max2(input longint a, input longint b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic longint min2(input longint a, input longint b);
+    return a < b ? a : b;
+  endfunction
+
+  // Source position of a destination pixel along one source axis
+  function automatic longint position(input int unsigned slot, input longint x, input longint y,
+                                      input bit axis_y);
+    afl_slot_cfg_t s;
+    longint along;
+    longint start;
+    longint stop;
+    longint d;
+    longint step;
+    longint origin;
+    bit flip;
+    s = cfg.cfg.slot[slot];
+    if (axis_y ^ s.ctrl.transpose) begin
+      along = y;
+      start = longint'(s.dst_rect.top);
+      stop  = longint'(s.dst_rect.bottom);
+    end else begin
+      along = x;
+      start = longint'(s.dst_rect.left);
+      stop  = longint'(s.dst_rect.right);
+    end
+    flip = axis_y ? s.ctrl.flip_y : s.ctrl.flip_x;
+    step = axis_y ? longint'(s.step_y) : longint'(s.step_x);
+    origin = axis_y ? longint'(s.src_rect.top) : longint'(s.src_rect.left);
+    d = flip ? stop - 1 - along : along - start;
+    return origin + d * step + ((step - Unit) >>> 1);
+  endfunction
+
+  function automatic longint first_tap(input longint pos, input afl_filter_len_e length);
+    case (length)
+      FILTER_1TAP: return (pos >>> 16) + ((pos >> 15) & 1);
+      FILTER_5TAP: return (pos >>> 16) - 2;
+      FILTER_10TAP: return (pos >>> 16) - 4;
+      default: return pos >>> 16;
+    endcase
+  endfunction
+
+  // Requests of one pass
+  task automatic model_pass(input afl_pass_t pass);
+    afl_slot_cfg_t s;
+    afl_box_t box;
+    longint qx_first;
+    longint qx_last;
+    s = cfg.cfg.slot[pass.slot];
+    box = pass.background ? pass.tile_box : pass.pass_box;
+    qx_first = longint'(box.x0) & ~(Lanes - 1);
+    qx_last = pass.background ? qx_first : (longint'(box.x1) - 1) & ~(Lanes - 1);
+    for (
+        longint y = longint'(box.y0);
+        y < (pass.background ? longint'(box.y0) + 1 : longint'(box.y1));
+        y++
+    ) begin
+      for (longint x = qx_first; x <= qx_last; x += Lanes) begin
+        afl_fp_req_t req;
+        afl_src_rec_t rec;
+        afl_quad_t quad;
+        longint tap_x[PPC];
+        longint tap_y[PPC];
+        longint window_x;
+        longint window_y;
+        quad = '0;
+        rec = '0;
+        quad.x = COORD_W'(x);
+        quad.y = COORD_W'(y);
+        quad.slot = pass.slot;
+        quad.pass_end = y == (pass.background ? longint'(box.y0) : longint'(box.y1) - 1)
+            && x == qx_last;
+        quad.tile_first = pass.first;
+        quad.tile_last = pass.last;
+        quad.background = pass.background;
+        quad.tile_x = pass.tile_x;
+        quad.tile_y = pass.tile_y;
+        quad.tile_box = pass.tile_box;
+        window_x = 0;
+        window_y = 0;
+        for (int lane = 0; lane < PPC; lane++) begin
+          longint px;
+          longint py;
+          longint lx;
+          bit lane_on;
+          lx = x + longint'(lane);
+          px = position(int'(pass.slot), lx, y, 1'b0);
+          py = position(int'(pass.slot), lx, y, 1'b1);
+          lane_on = !pass.background && lx >= longint'(box.x0) && lx < longint'(box.x1);
+          for (int rect = 0; rect < 8; rect++) begin
+            afl_rect16_t c;
+            c = cfg.cfg.clear_rect[rect];
+            if (s.clear_rect_mask[rect] && lx >= longint'(c.left) && lx < longint'(c.right)
+                && y >= longint'(c.top) && y < longint'(c.bottom)) begin
+              lane_on = 1'b0;
+            end
+          end
+          quad.lanes[lane] = lane_on;
+          quad.fill[lane] = lane_on && s.ctrl.src_mask_fill
+              && (px < longint'(s.src_rect.left) || px >= longint'(s.src_rect.right)
+              || py < longint'(s.src_rect.top) || py >= longint'(s.src_rect.bottom));
+          tap_x[lane] = first_tap(px, s.sclr.length_x);
+          tap_y[lane] = first_tap(py, s.sclr.length_y);
+          window_x = lane == 0 ? tap_x[lane] : min2(window_x, tap_x[lane]);
+          window_y = lane == 0 ? tap_y[lane] : min2(window_y, tap_y[lane]);
+          rec.plan.phase_x[lane] = PHASE_W'(px >> 11);
+          rec.plan.phase_y[lane] = PHASE_W'(py >> 11);
+        end
+        for (int lane = 0; lane < PPC; lane++) begin
+          rec.plan.col[lane] = FP_COL_W'(tap_x[lane] - window_x);
+          rec.plan.row[lane] = FP_ROW_W'(tap_y[lane] - window_y);
+        end
+        rec.plan.transpose = s.ctrl.transpose;
+        rec.dest = dest_pack(quad);
+        req = '0;
+        req.nofetch = pass.background || (quad.lanes & ~quad.fill) == '0;
+        req.slot = pass.slot;
+        req.x = (COORD_W + 1)'(window_x);
+        req.y = (COORD_W + 1)'(window_y);
+        req.clamp.x0 = s.src_rect.left[31:16];
+        req.clamp.y0 = s.src_rect.top[31:16];
+        req.clamp.x1 = COORD_W'((longint'(s.src_rect.right) + Unit - 1) >> 16);
+        req.clamp.y1 = COORD_W'((longint'(s.src_rect.bottom) + Unit - 1) >> 16);
+        req.rec = rec;
+        expected.push_back(req);
+      end
+    end
+  endtask
+
+  // Job configuration
+  task automatic configure();
+    afl_desc_t desc;
+    desc = afl_desc_t'(0);
+    for (int rect = 0; rect < 8; rect++) begin
+      int unsigned left = $urandom_range(0, Area - 1);
+      int unsigned top = $urandom_range(0, Area - 1);
+      desc.clear_rect[rect].left = 16'(left);
+      desc.clear_rect[rect].top = 16'(top);
+      desc.clear_rect[rect].right = 16'(left + $urandom_range(0, 120));
+      desc.clear_rect[rect].bottom = 16'(top + $urandom_range(0, 120));
+    end
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      afl_slot_cfg_t s;
+      int unsigned left = $urandom_range(0, Area / 2);
+      int unsigned top = $urandom_range(0, Area / 2);
+      int unsigned width = $urandom_range(1, Area / 2);
+      int unsigned height = $urandom_range(1, Area / 2);
+      longint src_left;
+      longint src_top;
+      s = '0;
+      s.ctrl.enable = 1'b1;
+      s.ctrl.geo_mode = GEO_SCALE;
+      s.clear_rect_mask = $urandom_range(0, 3) == 0 ? 8'($urandom()) : 8'h00;
+      s.dst_rect.left = 16'(left);
+      s.dst_rect.top = 16'(top);
+      s.dst_rect.right = 16'(left + width);
+      s.dst_rect.bottom = 16'(top + height);
+      s.step_x = 32'(Unit);
+      s.step_y = 32'(Unit);
+      if (general) begin
+        s.ctrl.flip_x = 1'($urandom());
+        s.ctrl.flip_y = 1'($urandom());
+        s.ctrl.transpose = 1'($urandom());
+        s.step_x = $urandom_range(32'h4000, 32'h4_0000);
+        s.step_y = $urandom_range(32'h4000, 32'h4_0000);
+        s.sclr.length_x = afl_filter_len_e'($urandom_range(0, 3));
+        s.sclr.length_y = afl_filter_len_e'($urandom_range(0, 3));
+      end
+      src_left = longint'($urandom_range(0, 300)) * Unit;
+      src_top  = longint'($urandom_range(0, 300)) * Unit;
+      if ($urandom_range(0, 1) == 1) begin
+        src_left += longint'($urandom_range(0, 32'hFFFF));
+        src_top += longint'($urandom_range(0, 32'hFFFF));
+      end
+      s.src_rect.left = 32'(src_left);
+      s.src_rect.top = 32'(src_top);
+      s.src_rect.right = 32'(src_left + longint'(width) * Unit - $urandom_range(0, 3) * Unit);
+      s.src_rect.bottom = 32'(src_top + longint'(height) * Unit - $urandom_range(0, 3) * Unit);
+      s.ctrl.src_mask_fill = 1'($urandom());
+      desc.slot[slot] = s;
+    end
+    cfg.cfg = desc;
+  endtask
+
+  // A random pass over a random tile
+  function automatic afl_pass_t random_pass();
+    afl_pass_t   pass;
+    afl_rect16_t dst;
+    int unsigned slot = $urandom_range(0, NUM_SLOTS - 1);
+    int unsigned tile_x = $urandom_range(0, Area - TILE_W);
+    int unsigned tile_y = $urandom_range(0, Area - TILE_H);
+    // Mostly tiles that meet the slot's destination, often at its edges
+    dst = cfg.cfg.slot[slot].dst_rect;
+    if ($urandom_range(0, 4) != 0) begin
+      tile_x = $urandom_range(32'(max2(longint'(dst.left) - longint'(TILE_W) + 1, 0)),
+                              32'(dst.right) - 1);
+      tile_y = $urandom_range(32'(max2(longint'(dst.top) - longint'(TILE_H) + 1, 0)),
+                              32'(dst.bottom) - 1);
+    end
+    pass = '0;
+    pass.tile_x = 16'(tile_x);
+    pass.tile_y = 16'(tile_y);
+    pass.tile_box.x0 = 16'(tile_x);
+    pass.tile_box.y0 = 16'(tile_y);
+    pass.tile_box.x1 = 16'(tile_x + TILE_W);
+    pass.tile_box.y1 = 16'(tile_y + TILE_H);
+    if ($urandom_range(0, 1) == 1) begin
+      pass.tile_box.x0 = 16'(tile_x + $urandom_range(0, TILE_W - 1));
+      pass.tile_box.x1 = 16'($urandom_range(pass.tile_box.x0 + 1, tile_x + TILE_W));
+      pass.tile_box.y0 = 16'(tile_y + $urandom_range(0, TILE_H - 1));
+      pass.tile_box.y1 = 16'($urandom_range(pass.tile_box.y0 + 1, tile_y + TILE_H));
+    end
+    pass.slot = SLOT_W'(slot);
+    pass.pass_box.x0 = 16'(max2(pass.tile_box.x0, dst.left));
+    pass.pass_box.y0 = 16'(max2(pass.tile_box.y0, dst.top));
+    pass.pass_box.x1 = 16'(min2(pass.tile_box.x1, dst.right));
+    pass.pass_box.y1 = 16'(min2(pass.tile_box.y1, dst.bottom));
+    if (pass.pass_box.x0 >= pass.pass_box.x1 || pass.pass_box.y0 >= pass.pass_box.y1
+        || $urandom_range(
+            0, 9
+        ) == 0) begin
+      pass.background = 1'b1;
+      pass.pass_box   = '0;
+    end
+    pass.first = 1'($urandom());
+    pass.last  = 1'($urandom());
+    return pass;
+  endfunction
+
+  // Monitor
+  always @(posedge clk) begin
+    if (rst_n && req_s.valid && req_s.ready) begin
+      items++;
+      if (expected.size() == 0) begin
+        errors++;
+        $error("geom: request with nothing expected");
+      end else begin
+        afl_fp_req_t  want;
+        afl_src_rec_t rec;
+        want = expected.pop_front();
+        rec  = want.rec;
+        if (rec.dest.fill != '0) begin
+          filled++;
+        end
+        if (req_s.data !== want) begin
+          errors++;
+          if (errors < 10) begin
+            $error("geom: request %0d\n got  %p\n want %p", items, afl_src_rec_t'(req_s.data.rec),
+                   afl_src_rec_t'(want.rec));
+            $display(" got  x %0d y %0d clamp %p nofetch %0d", req_s.data.x, req_s.data.y,
+                     req_s.data.clamp, req_s.data.nofetch);
+            $display(" want x %0d y %0d clamp %p nofetch %0d", want.x, want.y, want.clamp,
+                     want.nofetch);
+          end
+        end
+      end
+    end
+  end
+
+  // Output pacing
+  always @(negedge clk) begin
+    req_s.ready = $urandom_range(0, 99) < out_rate;
+  end
+
+  // Pass driver
+  task automatic run_job(output int cycles, output int outputs);
+    int start_items;
+    int start_cycle;
+    configure();
+    start_items = items;
+    start_cycle = cycle;
+    @(negedge clk);
+    for (int count = 0; count < PassesPerJob; count++) begin
+      afl_pass_t pass;
+      pass = random_pass();
+      model_pass(pass);
+      while ($urandom_range(
+          0, 99
+      ) >= in_rate) begin
+        pass_s.valid = 1'b0;
+        @(negedge clk);
+      end
+      pass_s.valid = 1'b1;
+      pass_s.data  = pass;
+      @(posedge clk);
+      while (!pass_s.ready) begin
+        @(posedge clk);
+      end
+      @(negedge clk);
+    end
+    pass_s.valid = 1'b0;
+    while (expected.size() != 0) begin
+      @(posedge clk);
+    end
+    cycles  = cycle - start_cycle;
+    outputs = items - start_items;
+    repeat (4) @(posedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+  end
+
+  // Watchdog
+  initial begin
+    repeat (TimeoutCycles) @(posedge clk);
+    $fatal(1, "tb_afl_geom: watchdog expired");
+  end
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    items = 0;
+    filled = 0;
+    general = 1'b0;
+    in_rate = 100;
+    out_rate = 100;
+    pass_s.valid = 1'b0;
+    pass_s.data = '0;
+    mesh.req_ready = 1'b1;
+    mesh.resp_valid = 1'b0;
+    mesh.resp_data = '0;
+    mesh.resp_tag = '0;
+    mesh.resp_last = 1'b0;
+    mesh.resp_err = 1'b0;
+    cfg.cfg = afl_desc_t'(0);
+    cfg.job_start = 1'b0;
+    cfg.job_active = 1'b0;
+    cfg.stop = 1'b0;
+    cfg.surface_id = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (int job = 0; job < Jobs; job++) begin
+      int cycles;
+      int outputs;
+      general  = job >= Jobs / 2;
+      in_rate  = job == 0 ? 100 : $urandom_range(20, 100);
+      out_rate = job == 0 ? 100 : $urandom_range(20, 100);
+      run_job(cycles, outputs);
+      // One output per clock at full rate, after the pipeline fills
+      if (job == 0) begin
+        $display("full rate: %0d outputs in %0d cycles", outputs, cycles);
+      end
+      if (job == 0 && cycles > outputs + FillCycles) begin
+        errors++;
+        $error("%0d outputs took %0d cycles at full rate", outputs, cycles);
+      end
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "tb_afl_geom: %0d errors", errors);
+    end
+    $display("geom: %0d requests checked, %0d with fill lanes", items, filled);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

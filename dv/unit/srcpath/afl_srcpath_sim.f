@@ -1,0 +1,19 @@
+rtl/pkg/afl_pkg.sv
+-f dv/unit/common/afl_common_sim.f
+rtl/if/afl_cfg_if.sv
+rtl/if/afl_stream_if.sv
+rtl/if/afl_status_if.sv
+rtl/if/afl_tbl_wr_if.sv
+rtl/geom/afl_src_pkg.sv
+rtl/unpack/afl_unpack_fmt.sv
+rtl/unpack/afl_cups.sv
+rtl/unpack/afl_unpack_cups.sv
+rtl/unpack/afl_unpack_cups_chk.sv
+rtl/unpack/afl_unpack_bind.sv
+rtl/resampler/afl_rsmp_coef.sv
+rtl/resampler/afl_rsmp_strip.sv
+rtl/resampler/afl_rsmp_hfilt.sv
+rtl/resampler/afl_rsmp_vfilt.sv
+rtl/resampler/afl_resampler.sv
+rtl/resampler/afl_resampler_chk.sv
+rtl/resampler/afl_resampler_bind.sv

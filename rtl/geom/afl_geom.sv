@@ -1,0 +1,132 @@
+// Geometry engine. Each pass from the tile scheduler is set up once (walk
+// bounds, first source position, increments), then walked quad by quad in
+// raster order, and every quad becomes one footprint request whose record
+// tells the resampler where its taps are and how to rebuild the quad.
+module afl_geom
+  import afl_pkg::*;
+  import afl_src_pkg::*;
+  import afl_geom_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+          afl_cfg_if.unit         cfg,
+          afl_stream_if.sink      pass_in,
+          afl_stream_if.source    fp_req_out,
+          afl_rd_client_if.client mesh_rd
+);
+
+  // Stream ends, also seen by the bound checker
+  logic pass_in_valid;
+  logic pass_in_ready;
+  afl_pass_t pass_in_data;
+  logic fp_req_valid;
+  logic fp_req_ready;
+  afl_fp_req_t fp_req_data;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic mesh_req_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pass_in_valid = pass_in.valid;
+  assign pass_in_data = pass_in.data;
+  assign pass_in.ready = pass_in_ready;
+  assign fp_req_out.valid = fp_req_valid;
+  assign fp_req_out.data = fp_req_data;
+  assign fp_req_ready = fp_req_out.ready;
+  assign mesh_req_valid = mesh_rd.req_valid;
+
+  // Pass input
+  logic pass_valid;
+  logic pass_ready;
+  afl_pass_t pass;
+
+  afl_skid #(
+      .WIDTH($bits(afl_pass_t))
+  ) u_pass_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pass_in_valid),
+      .in_ready (pass_in_ready),
+      .in_data  (pass_in_data),
+      .out_valid(pass_valid),
+      .out_ready(pass_ready),
+      .out_data (pass)
+  );
+
+  // Setup
+  logic ctx_valid;
+  logic ctx_ready;
+  afl_geom_ctx_t ctx;
+
+  afl_geom_setup u_setup (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .pass_valid(pass_valid),
+      .pass_ready(pass_ready),
+      .pass      (pass),
+      .ctx_valid (ctx_valid),
+      .ctx_ready (ctx_ready),
+      .ctx       (ctx)
+  );
+
+  // Walk
+  logic item_valid;
+  logic item_ready;
+  afl_geom_item_t item;
+
+  afl_geom_walk u_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctx_valid (ctx_valid),
+      .ctx_ready (ctx_ready),
+      .ctx       (ctx),
+      .item_valid(item_valid),
+      .item_ready(item_ready),
+      .item      (item)
+  );
+
+  // Warp positions
+  afl_pos_t [PPC-1:0] warp_pos_x;
+  afl_pos_t [PPC-1:0] warp_pos_y;
+
+  afl_geom_warp u_warp (
+      .mesh_rd(mesh_rd),
+      .pos_x  (warp_pos_x),
+      .pos_y  (warp_pos_y)
+  );
+
+  // Footprints
+  logic req_valid;
+  logic req_ready;
+  afl_fp_req_t req;
+
+  afl_geom_fp u_fp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .item_valid(item_valid),
+      .item_ready(item_ready),
+      .item      (item),
+      .warp_pos_x(warp_pos_x),
+      .warp_pos_y(warp_pos_y),
+      .req_valid (req_valid),
+      .req_ready (req_ready),
+      .req       (req)
+  );
+
+  // Request output
+  afl_skid #(
+      .WIDTH($bits(afl_fp_req_t))
+  ) u_req_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (req_valid),
+      .in_ready (req_ready),
+      .in_data  (req),
+      .out_valid(fp_req_valid),
+      .out_ready(fp_req_ready),
+      .out_data (fp_req_data)
+  );
+
+endmodule

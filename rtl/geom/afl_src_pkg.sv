@@ -1,0 +1,108 @@
+// Footprint record shared by the geometry engine and the resampler
+package afl_src_pkg;
+  import afl_pkg::*;
+
+  // Source positions are S17.16, wide enough for any U14 offset times a step of 4.0
+  localparam int unsigned POS_W = 34;
+  localparam int unsigned POS_FRAC_W = 16;
+  localparam int unsigned POS_INT_W = POS_W - POS_FRAC_W;
+  localparam int unsigned PHASE_W = 5;
+  localparam int unsigned FP_COL_W = $clog2(FP_COLS);
+  localparam int unsigned FP_ROW_W = $clog2(FP_ROWS);
+  localparam int unsigned STRIP_ROWS = 12;
+  localparam int unsigned STRIP_ROW_W = $clog2(STRIP_ROWS);
+  localparam int unsigned STRIP_QUADS = TILE_W / PPC + 1;
+  localparam int unsigned STRIP_ADDR_W = $clog2(STRIP_QUADS);
+  localparam int unsigned QUAD_X_W = COORD_W - PPC_W;
+  localparam int unsigned COEF_ROWS = 64;
+  localparam int unsigned COEF_TAPS = 10;
+  localparam int unsigned COEF_W = 10;
+
+  typedef logic signed [POS_W-1:0] afl_pos_t;
+
+  // Destination part, tile box and quad held as offsets from the tile origin
+  typedef struct packed {
+    afl_coord_t             tile_x;
+    afl_coord_t             tile_y;
+    logic [TILE_X_BITS-1:0] box_x0;
+    logic [TILE_X_BITS:0]   box_x1;
+    logic [TILE_Y_BITS-1:0] box_y0;
+    logic [TILE_Y_BITS:0]   box_y1;
+    logic [QUAD_X_W-1:0]    quad_x;      // x >> PPC_W, absolute
+    logic [TILE_Y_BITS-1:0] quad_y;      // y - tile_y
+    logic [PPC-1:0]         lanes;
+    logic [PPC-1:0]         fill;
+    logic [SLOT_W-1:0]      slot;
+    logic                   pass_end;
+    logic                   tile_first;
+    logic                   tile_last;
+    logic                   job_last;
+    logic                   background;
+  } afl_src_dest_t;
+
+  // Resampler plan for one quad
+  typedef struct packed {
+    logic [PPC-1:0][PHASE_W-1:0]  phase_y;
+    logic [PPC-1:0][PHASE_W-1:0]  phase_x;
+    logic [PPC-1:0][FP_ROW_W-1:0] row;          // first tap row in the footprint
+    logic [PPC-1:0][FP_COL_W-1:0] col;          // first tap column in the footprint
+    logic                         transpose;    // lanes run along the source Y axis
+    logic                         strip_write;
+    logic [STRIP_ROW_W-1:0]       strip_row;
+    logic                         strip_read;
+    logic [STRIP_ROW_W-1:0]       strip_first;
+  } afl_src_plan_t;
+
+  localparam int unsigned REC_PAD_W = FP_REC_W - $bits(afl_src_plan_t) - $bits(afl_src_dest_t);
+
+  typedef struct packed {
+    logic [REC_PAD_W-1:0] pad;
+    afl_src_plan_t        plan;
+    afl_src_dest_t        dest;
+  } afl_src_rec_t;
+
+  // Quad record to its compact form
+  function automatic afl_src_dest_t dest_pack(input afl_quad_t quad);
+    afl_src_dest_t dest;
+    dest.tile_x = quad.tile_x;
+    dest.tile_y = quad.tile_y;
+    dest.box_x0 = TILE_X_BITS'(quad.tile_box.x0 - quad.tile_x);
+    dest.box_x1 = (TILE_X_BITS + 1)'(quad.tile_box.x1 - quad.tile_x);
+    dest.box_y0 = TILE_Y_BITS'(quad.tile_box.y0 - quad.tile_y);
+    dest.box_y1 = (TILE_Y_BITS + 1)'(quad.tile_box.y1 - quad.tile_y);
+    dest.quad_x = quad.x[COORD_W-1:PPC_W];
+    dest.quad_y = TILE_Y_BITS'(quad.y - quad.tile_y);
+    dest.lanes = quad.lanes;
+    dest.fill = quad.fill;
+    dest.slot = quad.slot;
+    dest.pass_end = quad.pass_end;
+    dest.tile_first = quad.tile_first;
+    dest.tile_last = quad.tile_last;
+    dest.job_last = quad.job_last;
+    dest.background = quad.background;
+    return dest;
+  endfunction
+
+  // Compact form back to the quad record
+  function automatic afl_quad_t dest_unpack(input afl_src_dest_t dest);
+    afl_quad_t quad;
+    quad.x = {dest.quad_x, {PPC_W{1'b0}}};
+    quad.y = dest.tile_y + COORD_W'(dest.quad_y);
+    quad.lanes = dest.lanes;
+    quad.fill = dest.fill;
+    quad.slot = dest.slot;
+    quad.pass_end = dest.pass_end;
+    quad.tile_first = dest.tile_first;
+    quad.tile_last = dest.tile_last;
+    quad.job_last = dest.job_last;
+    quad.background = dest.background;
+    quad.tile_x = dest.tile_x;
+    quad.tile_y = dest.tile_y;
+    quad.tile_box.x0 = dest.tile_x + COORD_W'(dest.box_x0);
+    quad.tile_box.x1 = dest.tile_x + COORD_W'(dest.box_x1);
+    quad.tile_box.y0 = dest.tile_y + COORD_W'(dest.box_y0);
+    quad.tile_box.y1 = dest.tile_y + COORD_W'(dest.box_y1);
+    return quad;
+  endfunction
+
+endpackage

@@ -1,0 +1,100 @@
+// Assertions for afl_resampler
+module afl_resampler_chk
+  import afl_pkg::*;
+  import afl_src_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          in_valid,
+    input logic          in_ready,
+    input afl_fp_comp_t  in_data,
+    input logic          out_valid,
+    input logic          out_ready,
+    input afl_quad_pix_t out_data
+);
+
+  localparam int unsigned Depth = 16;
+  localparam int unsigned PtrW = $clog2(Depth);
+
+  afl_src_rec_t in_rec;
+  afl_quad_t in_quad;
+  afl_quad_t out_quad;
+  logic in_take;
+  logic out_take;
+
+  assign in_rec   = afl_src_rec_t'(in_data.rec);
+  assign in_quad  = dest_unpack(in_rec.dest);
+  assign out_quad = out_data.quad;
+  assign in_take  = in_valid && in_ready;
+  assign out_take = out_valid && out_ready;
+
+  function automatic logic [PPC-1:0] lanes_in_box(input afl_quad_t q);
+    for (int lane = 0; lane < PPC; lane++) begin
+      afl_coord_t x;
+      x = q.x + COORD_W'(lane);
+      lanes_in_box[lane] = x >= q.tile_box.x0 && x < q.tile_box.x1;
+    end
+  endfunction
+
+  // Quads inside the unit, in order
+  afl_quad_t quads_q[Depth];
+  logic [PtrW-1:0] head_q;
+  logic [PtrW-1:0] tail_q;
+  logic [PtrW:0] count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (in_take) begin
+        quads_q[tail_q] <= in_quad;
+        tail_q <= tail_q + 1'b1;
+      end
+      if (out_take) begin
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + (PtrW + 1)'(in_take) - (PtrW + 1)'(out_take);
+    end
+  end
+
+  // Handshakes
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> in_valid && $stable(
+      in_data
+  ));
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+
+  a_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
+
+  // Quads
+  a_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_quad.x[PPC_W-1:0] == '0);
+
+  a_in_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_quad.y >= out_quad.tile_box.y0 && out_quad.y < out_quad.tile_box.y1
+      && (out_quad.lanes & ~lanes_in_box(
+      out_quad
+  )) == '0);
+
+  // Order and records
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_take |-> count_q != 0 && out_quad == quads_q[head_q]);
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> count_q < (PtrW + 1)'(Depth));
+
+  c_out_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
+
+endmodule

@@ -1,0 +1,85 @@
+// Assertions for afl_unpack_cups
+module afl_unpack_cups_chk
+  import afl_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input logic         in_valid,
+    input logic         in_ready,
+    input afl_fp_data_t in_data,
+    input logic         out_valid,
+    input logic         out_ready,
+    input afl_fp_comp_t out_data
+);
+
+  localparam int unsigned Depth = 16;
+  localparam int unsigned PtrW = $clog2(Depth);
+
+  typedef struct packed {
+    logic                nofetch;
+    logic [SLOT_W-1:0]   slot;
+    logic [PLANE_W-1:0]  plane;
+    logic [FP_REC_W-1:0] rec;
+  } tag_t;
+
+  logic in_take;
+  logic out_take;
+  tag_t in_tag;
+  tag_t out_tag;
+
+  assign in_take  = in_valid && in_ready;
+  assign out_take = out_valid && out_ready;
+  assign in_tag   = '{in_data.nofetch, in_data.slot, in_data.plane, in_data.rec};
+  assign out_tag  = '{out_data.nofetch, out_data.slot, out_data.plane, out_data.rec};
+
+  // Items inside the unit, in order
+  tag_t tags_q[Depth];
+  logic [PtrW-1:0] head_q;
+  logic [PtrW-1:0] tail_q;
+  logic [PtrW:0] count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (in_take) begin
+        tags_q[tail_q] <= in_tag;
+        tail_q <= tail_q + 1'b1;
+      end
+      if (out_take) begin
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + (PtrW + 1)'(in_take) - (PtrW + 1)'(out_take);
+    end
+  end
+
+  // Handshakes
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> in_valid && $stable(
+      in_data
+  ));
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+
+  a_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
+
+  // Order and records
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_take |-> count_q != 0 && out_tag == tags_q[head_q]);
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> count_q < (PtrW + 1)'(Depth));
+
+  c_out_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
+
+endmodule
