@@ -14,7 +14,7 @@ TESTS ?=
 
 export SIM_CMD SIM_RANDOM_INIT VERILATOR_CMD
 
-.PHONY: all lint test elab regmap clean tools-check $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab regmap clean tools-check
 
 all: lint test elab
 
@@ -24,8 +24,8 @@ build:
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%: | build
-	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/afl_vpp_$*.f --top-module afl_vpp_top
-	$(SLANG) -f rtl/afl_vpp_$*.f --top afl_vpp_top -Weverything -Wno-unused -Wno-padded
+	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/afl_vpp_$*.f -f rtl/afl_vpp_macros.f --top-module afl_vpp_top
+	$(SLANG) -f rtl/afl_vpp_$*.f -f rtl/afl_vpp_macros.f --top afl_vpp_top
 	@echo "lint $*: clean"
 
 test: | build

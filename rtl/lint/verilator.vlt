@@ -1,0 +1,9 @@
+`verilator_config
+// Lint waivers for the whole design. Each line says why it is waived.
+
+// The configuration bus and the stream payloads carry whole descriptor and
+// record structs; every unit reads only the fields it needs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
+
+// The package names every layout constant; some are used only by testbenches.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/afl_pkg.sv"
