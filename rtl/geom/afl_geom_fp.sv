@@ -54,6 +54,26 @@ module afl_geom_fp
     endcase
   endfunction
 
+  function automatic tap_t tap_span(input afl_filter_len_e length);
+    case (length)
+      FILTER_2TAP: return tap_t'(1);
+      FILTER_5TAP: return tap_t'(4);
+      FILTER_10TAP: return tap_t'(9);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Clamp a tap to the source box, as a box coordinate
+  function automatic afl_coord_t clamp_tap(input tap_t value, input afl_coord_t low,
+                                           input afl_coord_t high);
+    if (value < tap_t'(low)) begin
+      return low;
+    end else if (value > tap_t'(high)) begin
+      return high;
+    end
+    return COORD_W'(value);
+  endfunction
+
   // Stage 1: lane mask, lane positions, slot fields
   afl_geo_mode_e geo_mode_0;
   logic [7:0] clear_mask_0;
@@ -118,12 +138,16 @@ module afl_geom_fp
   logic [PPC-1:0][PHASE_W-1:0] phase_y_2;
   logic transpose_2;
   afl_box_t clamp_2;
+  afl_filter_len_e length_x_2;
+  afl_filter_len_e length_y_2;
 
   always_ff @(posedge clk) begin
     if (enable) begin
       item_2 <= item_1;
       lanes_2 <= lanes_1;
       transpose_2 <= transpose_1;
+      length_x_2 <= length_x_1;
+      length_y_2 <= length_y_1;
       for (int lane = 0; lane < PPC; lane++) begin
         tap_t int_x;
         tap_t int_y;
@@ -157,16 +181,26 @@ module afl_geom_fp
   // Stage 3: window corner
   tap_t window_x_2;
   tap_t window_y_2;
+  tap_t last_x_2;
+  tap_t last_y_2;
 
   always_comb begin
     window_x_2 = tap_x_2[0];
     window_y_2 = tap_y_2[0];
+    last_x_2   = tap_x_2[0];
+    last_y_2   = tap_y_2[0];
     for (int lane = 1; lane < PPC; lane++) begin
       if (tap_x_2[lane] < window_x_2) begin
         window_x_2 = tap_x_2[lane];
       end
       if (tap_y_2[lane] < window_y_2) begin
         window_y_2 = tap_y_2[lane];
+      end
+      if (tap_x_2[lane] > last_x_2) begin
+        last_x_2 = tap_x_2[lane];
+      end
+      if (tap_y_2[lane] > last_y_2) begin
+        last_y_2 = tap_y_2[lane];
       end
     end
   end
@@ -183,6 +217,8 @@ module afl_geom_fp
   logic [PPC-1:0][PHASE_W-1:0] phase_y_3;
   logic transpose_3;
   afl_box_t clamp_3;
+  tap_t span_x_3;
+  tap_t span_y_3;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -198,7 +234,21 @@ module afl_geom_fp
       phase_y_3 <= phase_y_2;
       transpose_3 <= transpose_2;
       clamp_3 <= clamp_2;
+      span_x_3 <= last_x_2 + tap_span(length_x_2);
+      span_y_3 <= last_y_2 + tap_span(length_y_2);
     end
+  end
+
+  // The fetch box is the source box cut down to the columns and rows the taps
+  // use, so a quad never makes the cache fetch lines it does not need (a 1:1
+  // quad touches one row, not the window's five).
+  afl_box_t fetch_3;
+
+  always_comb begin
+    fetch_3.x0 = clamp_tap(window_x_3, clamp_3.x0, clamp_3.x1 - 1'b1);
+    fetch_3.y0 = clamp_tap(window_y_3, clamp_3.y0, clamp_3.y1 - 1'b1);
+    fetch_3.x1 = clamp_tap(span_x_3, clamp_3.x0, clamp_3.x1 - 1'b1) + 1'b1;
+    fetch_3.y1 = clamp_tap(span_y_3, clamp_3.y0, clamp_3.y1 - 1'b1) + 1'b1;
   end
 
   // Stage 4: request and record
@@ -252,7 +302,7 @@ module afl_geom_fp
       req.plane <= '0;
       req.x <= saturate(window_x_3);
       req.y <= saturate(window_y_3);
-      req.clamp <= clamp_3;
+      req.clamp <= fetch_3;
       req.rec <= rec_3;
     end
   end

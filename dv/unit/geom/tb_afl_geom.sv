@@ -166,15 +166,49 @@ module tb_afl_geom;
         req.slot = pass.slot;
         req.x = (COORD_W + 1)'(window_x);
         req.y = (COORD_W + 1)'(window_y);
-        req.clamp.x0 = s.src_rect.left[31:16];
-        req.clamp.y0 = s.src_rect.top[31:16];
-        req.clamp.x1 = COORD_W'((longint'(s.src_rect.right) + Unit - 1) >> 16);
-        req.clamp.y1 = COORD_W'((longint'(s.src_rect.bottom) + Unit - 1) >> 16);
+        // Fetch box: the source box cut to the span of the taps
+        begin
+          longint box_x0;
+          longint box_y0;
+          longint box_x1;
+          longint box_y1;
+          longint last_x;
+          longint last_y;
+          box_x0 = longint'(s.src_rect.left[31:16]);
+          box_y0 = longint'(s.src_rect.top[31:16]);
+          box_x1 = (longint'(s.src_rect.right) + Unit - 1) >> 16;
+          box_y1 = (longint'(s.src_rect.bottom) + Unit - 1) >> 16;
+          last_x = tap_x[0];
+          last_y = tap_y[0];
+          for (int lane = 1; lane < PPC; lane++) begin
+            last_x = tap_x[lane] > last_x ? tap_x[lane] : last_x;
+            last_y = tap_y[lane] > last_y ? tap_y[lane] : last_y;
+          end
+          last_x += tap_count(s.sclr.length_x) - 1;
+          last_y += tap_count(s.sclr.length_y) - 1;
+          req.clamp.x0 = COORD_W'(clamp3(window_x, box_x0, box_x1 - 1));
+          req.clamp.y0 = COORD_W'(clamp3(window_y, box_y0, box_y1 - 1));
+          req.clamp.x1 = COORD_W'(clamp3(last_x, box_x0, box_x1 - 1) + 1);
+          req.clamp.y1 = COORD_W'(clamp3(last_y, box_y0, box_y1 - 1) + 1);
+        end
         req.rec = rec;
         expected.push_back(req);
       end
     end
   endtask
+
+  function automatic longint tap_count(input afl_filter_len_e length);
+    case (length)
+      FILTER_2TAP: return 2;
+      FILTER_5TAP: return 5;
+      FILTER_10TAP: return 10;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic longint clamp3(input longint value, input longint low, input longint high);
+    return value < low ? low : (value > high ? high : value);
+  endfunction
 
   // Job configuration
   task automatic configure();
