@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+"""Applies each drawn fault (a deliberate test bug) to a copy of the project and runs its test.
+
+A fault is killed when its test fails in the simulator (assertion, scoreboard or the
+testbench's cycle watchdog). A copy that does not build, or a wall-clock time-out,
+is not a kill. Rows of units not listed in dv/mutants/units.txt are skipped and
+said so. Usage: run.py [ROW_REGEX]
+"""
+
+import concurrent.futures as cf
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+OUT = os.path.join(ROOT, "build", "mutants")
+COPY = ["rtl", "dv", "sw", "tools", "Makefile"]
+
+
+def rows():
+    with open(os.path.join(ROOT, "dv", "mutants", "table.txt")) as f:
+        for line in f:
+            if line.strip() and not line.startswith("#"):
+                ident, path, number, kind, op, old, new, test = line.rstrip("\n").split("\t")
+                yield dict(id=ident, path=path, line=int(number), kind=kind, op=op, old=old, new=new, test=test)
+
+
+def enabled_units():
+    path = os.path.join(ROOT, "dv", "mutants", "units.txt")
+    with open(path) as f:
+        return {l.split("#")[0].strip() for l in f if l.split("#")[0].strip()}
+
+
+def run_row(row):
+    work = os.path.join(OUT, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in COPY:
+        src = os.path.join(ROOT, item)
+        (shutil.copytree if os.path.isdir(src) else shutil.copy)(src, os.path.join(work, item))
+    target = os.path.join(work, row["path"])
+    with open(target) as f:
+        lines = f.readlines()
+    if lines[row["line"] - 1].strip() != row["old"]:
+        return row, "LINE GONE"
+    indent = lines[row["line"] - 1][: len(lines[row["line"] - 1]) - len(lines[row["line"] - 1].lstrip())]
+    lines[row["line"] - 1] = indent + row["new"] + "\n"
+    with open(target, "w") as f:
+        f.writelines(lines)
+    env = dict(os.environ, JOBS="1")
+    proc = subprocess.run([sys.executable, "dv/run_tests.py", row["test"]], cwd=work, env=env,
+                          capture_output=True, text=True)
+    text = proc.stdout + proc.stderr
+    if proc.returncode == 0:
+        return row, "SURVIVED"
+    if "time-out" in text:
+        return row, "TIME-OUT (no kill)"
+    logs = [os.path.join(dp, "log.txt") for dp, _, fs in os.walk(os.path.join(work, "build", "test")) if "log.txt" in fs]
+    body = "".join(open(l).read() for l in logs)
+    if re.search(r"syntax error|error: (there is no|unknown|cannot)|%Error-|Error: .*compil", body):
+        return row, "NO BUILD"
+    return row, "KILLED"
+
+
+def main():
+    pattern = re.compile(sys.argv[1]) if len(sys.argv) > 1 else None
+    units = enabled_units()
+    todo, skipped = [], []
+    for row in rows():
+        unit = row["path"].split("/")[1]
+        if pattern and not pattern.search(row["id"]):
+            continue
+        (todo if unit in units else skipped).append(row)
+    os.makedirs(OUT, exist_ok=True)
+    results = []
+    with cf.ThreadPoolExecutor(max_workers=int(os.environ.get("JOBS", os.cpu_count() or 2))) as pool:
+        for row, verdict in pool.map(run_row, todo):
+            results.append((row, verdict))
+            print("%s %-8s %-40s %s" % (row["id"], row["kind"], row["path"] + ":" + str(row["line"]), verdict), flush=True)
+    for row in skipped:
+        print("%s skipped: unit not yet in the mutant runs" % row["id"])
+    survived = [r for r, v in results if v != "KILLED"]
+    print("%d run, %d killed, %d not killed, %d skipped" % (len(results), len(results) - len(survived), len(survived), len(skipped)))
+    sys.exit(1 if survived else 0)
+
+
+if __name__ == "__main__":
+    main()
