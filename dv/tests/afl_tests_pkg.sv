@@ -1,5 +1,5 @@
 // Test classes selected with +test=NAME
-`timescale 1ps/1ps
+`timescale 1ps / 1ps
 package afl_tests_pkg;
 
   import afl_tb_params_pkg::*;
@@ -7,11 +7,39 @@ package afl_tests_pkg;
 
 `ifdef AFL_ENV_SELFTEST
   `include "afl_env_selftest_test.svh"
+`else
+  import afl_regmap_pkg::*;
+  import afl_model_pkg::*;
+
+  `include "afl_vpp_test.svh"
+  `include "afl_model_selftest.svh"
+  `include "afl_blit_tests.svh"
+  `include "afl_error_tests.svh"
+  `include "afl_reset_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
 `ifdef AFL_ENV_SELFTEST
     `AFL_ADD_TEST(afl_env_selftest_test)
+`else
+    `AFL_ADD_TEST(afl_model_selftest)
+    `AFL_ADD_TEST(afl_blit_1layer_test)
+    `AFL_ADD_TEST(afl_blit_layers_test)
+    `AFL_ADD_TEST(afl_blit_subframe_test)
+    `AFL_ADD_TEST(afl_blit_small_slots_test)
+    `AFL_ADD_TEST(afl_back_to_back_test)
+    `AFL_ADD_TEST(afl_doorbell_full_test)
+    `AFL_ADD_TEST(afl_config_errors_test)
+    `AFL_ADD_TEST(afl_abort_test)
+    `AFL_ADD_TEST(afl_bus_error_read_test)
+    `AFL_ADD_TEST(afl_bus_error_write_test)
+    `AFL_ADD_TEST(afl_desc_error_queued_test)
+    `AFL_ADD_TEST(afl_reset_idle_test)
+    `AFL_ADD_TEST(afl_reset_traffic_test)
+    `AFL_ADD_TEST(afl_random_init_test)
+    `AFL_ADD_TEST(afl_fp16_specials_test)
+    `AFL_ADD_TEST(afl_perf_4layer_test)
+    `AFL_ADD_TEST(afl_scoreboard_selfcheck_test)
 `endif
   endfunction
 

@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/afl_model_pkg.sv

@@ -1,0 +1,15 @@
+// Job builder, reference model and scoreboard of the top-level testbench
+`timescale 1ps / 1ps
+package afl_model_pkg;
+
+  import afl_tb_params_pkg::*;
+  import afl_tb_pkg::*;
+  import afl_regmap_pkg::*;
+
+  `include "afl_fp16.svh"
+  typedef class afl_image;
+  `include "afl_job.svh"
+  `include "afl_ref_model.svh"
+  `include "afl_scoreboard.svh"
+
+endpackage
