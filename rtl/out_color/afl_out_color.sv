@@ -1,7 +1,7 @@
 // Output color and formatter. Drained quads pass OCSC0, the OETF lane and
 // OCSC1 (each enabled or bypassed with the same latency), then the output
 // hub picks the stage that feeds the formatter and the one that feeds TNR.
-// The formatter applies the alpha fill, converts to the output codes, packs
+// The formatter keeps alpha bytes for DESTINATION fill, converts to the output codes, packs
 // the pixels and sends them to the write DMA as word segments at the
 // addresses given by the output flips and transpose. All stages move on one
 // enable, held only by the segment emitter and the TNR tap.
@@ -63,16 +63,6 @@ module afl_out_color
   assign tap_on = HAS_TNR && cfg.cfg.tnr.ctrl.enable;
   assign keep_alpha = out_cfg.alpha.fill_mode == ALPHA_FILL_DESTINATION;
   assign wide = is_wide_format(out_cfg.fmt.pixel_format);
-
-  // Background alpha as FP16
-  logic [FP16_W-1:0] background_alpha;
-
-  afl_fp16_from_u1p16 u_background_alpha (
-      .clk   (clk),
-      .en    (1'b1),
-      .factor({1'b0, out_cfg.background.a} + 17'(out_cfg.background.a[15])),
-      .value (background_alpha)
-  );
 
   // Input
   logic in_valid;
@@ -179,7 +169,7 @@ module afl_out_color
       .out_data(oetf_rgb_aligned)
   );
 
-  // Output hub and alpha fill
+  // Output hub; the blender's drain has already applied the alpha fill
   function automatic afl_out_rgb_t hub_select(input afl_outhub_e source, input afl_out_rgb_t ocsc0,
                                               input afl_out_rgb_t oetf, input afl_out_rgb_t ocsc1);
     case (source)
@@ -204,12 +194,6 @@ module afl_out_color
       for (int c = 0; c < 3; c++) begin
         hub_item.pixel[k].color[c] = out_rgb[k][c];
       end
-      case (out_cfg.alpha.fill_mode)
-        ALPHA_FILL_OPAQUE: hub_item.pixel[k].color[ALPHA] = afl_fp16_pkg::FP16_ONE;
-        ALPHA_FILL_BACKGROUND: hub_item.pixel[k].color[ALPHA] = background_alpha;
-        ALPHA_FILL_SOURCE_ALPHA: hub_item.pixel[k].color[ALPHA] = ocsc1_item.pixel[k].fill_alpha;
-        default: ;
-      endcase
     end
   end
 

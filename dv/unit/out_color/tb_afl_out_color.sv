@@ -197,12 +197,8 @@ module tb_afl_out_color;
     bpp = bytes_per_pixel(c.fmt.pixel_format);
     addr = longint'(c.plane_addr[0]) + longint'(oy) * longint'(c.plane_pitch[0]) + longint'(ox * bpp);
 
-    case (c.alpha.fill_mode)
-      ALPHA_FILL_OPAQUE: alpha = Fp16One;
-      ALPHA_FILL_BACKGROUND: alpha = fp16_of_factor(c.background.a + (c.background.a >> 15));
-      ALPHA_FILL_SOURCE_ALPHA: alpha = p.fill_alpha;
-      default: alpha = p.color[3];
-    endcase
+    // The drained alpha already follows the fill mode; DESTINATION only turns its strobes off
+    alpha = p.color[3];
 
     rm = c.ctrl.round_mode;
     keep = '1;
