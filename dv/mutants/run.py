@@ -44,10 +44,13 @@ def run_row(row):
     target = os.path.join(work, row["path"])
     with open(target) as f:
         lines = f.readlines()
-    if lines[row["line"] - 1].strip() != row["old"]:
+    # Later edits may move the line: take the matching line nearest to the recorded number
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return row, "LINE GONE"
-    indent = lines[row["line"] - 1][: len(lines[row["line"] - 1]) - len(lines[row["line"] - 1].lstrip())]
-    lines[row["line"] - 1] = indent + row["new"] + "\n"
+    index = min(matches, key=lambda i: abs(i - (row["line"] - 1)))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as f:
         f.writelines(lines)
     env = dict(os.environ, JOBS="1")
@@ -56,6 +59,8 @@ def run_row(row):
     text = proc.stdout + proc.stderr
     if proc.returncode == 0:
         return row, "SURVIVED"
+    if "run_tests:" in text or "0 runs" in text:
+        return row, "TEST NOT RUN"
     if "time-out" in text:
         return row, "TIME-OUT (no kill)"
     logs = [os.path.join(dp, "log.txt") for dp, _, fs in os.walk(os.path.join(work, "build", "test")) if "log.txt" in fs]
@@ -66,6 +71,9 @@ def run_row(row):
 
 
 def main():
+    for name in ("SIM_CMD", "VERILATOR_CMD"):
+        if not os.environ.get(name):
+            sys.exit("mutants: %s is not set (run through make)" % name)
     pattern = re.compile(sys.argv[1]) if len(sys.argv) > 1 else None
     units = enabled_units()
     todo, skipped = [], []
