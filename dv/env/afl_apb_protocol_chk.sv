@@ -18,9 +18,7 @@ module afl_apb_protocol_chk #(
 );
 
   // Reset state
-  logic reset_seen = 1'b0;
-  always @(posedge clk) reset_seen <= !rst_n;
-  wire in_reset = !rst_n && reset_seen;
+  wire in_reset = !rst_n;
 
   // Subordinate side
   a_pready_low_in_reset: assert property (@(posedge clk) in_reset |-> !pready)

@@ -50,11 +50,8 @@ module afl_axi_protocol_chk #(
   localparam int unsigned WRITE_IDS = 2 ** WID_WIDTH;
 
   // Reset state
-  // A synchronous reset reaches the outputs one edge after rst_n first falls,
-  // so the quiet rules start from the second reset cycle.
-  logic reset_seen = 1'b0;
-  always @(posedge clk) reset_seen <= !rst_n;
-  wire in_reset = !rst_n && reset_seen;
+  // The specification holds the handshakes low from the first reset cycle.
+  wire in_reset = !rst_n;
 
   function automatic bit crosses_4k(logic [ADDR_WIDTH-1:0] address, logic [7:0] len);
     logic [12:0] start;
