@@ -435,6 +435,18 @@ module tb_afl_blender;
     end
   end
 
+  // End of a job: every drain quad checked, warnings as the model saw them
+  task automatic finish_job();
+    while (expected.size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    if (warn_seen != warn_expected) begin
+      errors++;
+      $error("blender: warnings %b, expected %b", warn_seen, warn_expected);
+    end
+    warn_seen = '0;
+    warn_expected = '0;
+  endtask
+
   initial begin
     errors = 0;
     passes_sent = 0;
@@ -457,6 +469,19 @@ module tb_afl_blender;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
+    // First tile after reset still draining when the third tile starts.
+    // The third tile must wait for the first tile's buffer, so the drain is
+    // kept slow and the second and third tiles are short.
+    configure_job();
+    ready_percent = 10;
+    full_rate = 1'b1;
+    make_tile(16'(0), 16'(0), 1'b0, 1'b0);
+    full_rate = 1'b0;
+    make_tile(16'(TILE_W), 16'(0), 1'b0, 1'b1);
+    make_tile(16'(2 * TILE_W), 16'(0), 1'b1, 1'b1);
+    send_all();
+    finish_job();
+
     for (int job = 0; job < Jobs; job++) begin
       int tiles;
       int origin_x;
@@ -473,8 +498,7 @@ module tb_afl_blender;
                   t == tiles - 1, t == 1);
       end
       send_all();
-      while (expected.size() != 0) @(posedge clk);
-      repeat (10) @(posedge clk);
+      finish_job();
 
       // One quad per clock while the other buffer drains
       if (full_rate) begin
@@ -486,12 +510,6 @@ module tb_afl_blender;
         $error("blender: %0d quads in %0d cycles at full rate", accepted,
                last_accept - first_accept + 1);
       end
-      if (warn_seen != warn_expected) begin
-        errors++;
-        $error("blender: warnings %b, expected %b", warn_seen, warn_expected);
-      end
-      warn_seen = '0;
-      warn_expected = '0;
     end
 
     if (passes_retired != passes_sent) begin

@@ -663,6 +663,20 @@ module tb_afl_job_frontend;
     inject_rd_err = 1'b0;
     seq++;
 
+    // Abort with nothing running or queued
+    apb_write(12'(REG_IRQ_RAW), 32'h1F, 1'b0);
+    expect_reg(12'(REG_QUEUE_STATUS), 32'h0, 32'h3F);
+    begin
+      int earlier;
+      earlier = reports.size();
+      apb_write(12'(REG_CTRL), 32'h1, 1'b0);
+      repeat (50) @(posedge clk);
+      if (reports.size() != earlier || cfg_bus.job_active) fail("abort when idle had an effect");
+    end
+    expect_reg(12'(REG_IRQ_RAW), 32'h0, '1);
+    expect_reg(12'(REG_QUEUE_STATUS), 32'h0, 32'h3F);
+    if (irq !== 1'b0) fail("irq raised by an abort when idle");
+
     // Abort with queued jobs
     reports.delete();
     apb_write(12'(REG_IRQ_RAW), 32'h1F, 1'b0);
