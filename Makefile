@@ -14,7 +14,7 @@ TESTS ?=
 
 export SIM_CMD SIM_RANDOM_INIT VERILATOR_CMD
 
-.PHONY: all lint test elab regmap clean tools-check
+.PHONY: all lint test elab regmap clean tools-check mutants
 
 all: lint test elab
 
@@ -42,3 +42,7 @@ regmap:
 
 clean:
 	rm -rf build
+
+# Deliberate one-line faults of dv/mutants/table.txt, each on a copy, against its test
+mutants: | build
+	$(PYTHON) dv/mutants/run.py
