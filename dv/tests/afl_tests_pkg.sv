@@ -16,6 +16,7 @@ package afl_tests_pkg;
   `include "afl_blit_tests.svh"
   `include "afl_error_tests.svh"
   `include "afl_reset_tests.svh"
+  `include "afl_review_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -40,6 +41,12 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_fp16_specials_test)
     `AFL_ADD_TEST(afl_perf_4layer_test)
     `AFL_ADD_TEST(afl_scoreboard_selfcheck_test)
+    `AFL_ADD_TEST(afl_shared_surface_sizes_test)
+    `AFL_ADD_TEST(afl_abort_mid_tile_test)
+    `AFL_ADD_TEST(afl_bus_error_mid_tile_test)
+    `AFL_ADD_TEST(afl_plane_4k_straddle_test)
+    `AFL_ADD_TEST(afl_queued_config_error_order_test)
+    `AFL_ADD_TEST(afl_abort_idle_test)
 `endif
   endfunction
 
