@@ -95,17 +95,17 @@ Second review
      - Two slots with the same base, pitch, bytes per pixel and line shape but different padded widths share a surface id; the narrower one fetches an edge line in part, and the wider one then hits that line and reads words that were never fetched.
      - high
      - Surface ids also compare the padded width and height, so only planes with identical fetch limits share lines.
-     - ``dv/unit/frontend`` surface ids; ``dv/unit/cache`` shared-base case.
+     - ``shared_surface_sizes`` (widths 80 and 128 with 256Bx1 lines, heights 20 and 32 with 32Bx8 lines); ``dv/unit/cache`` shared-base case.
    * - 13
      - Abort or bus error after two of four passes of a tile: the last pass never comes, the half-composed tile never drains, and the job or the next one hangs.
      - high
      - The scheduler finishes every pass of the tile it has started, then stops at the tile boundary; completion waits for every started tile to drain.
-     - ``abort`` and ``bus_error_read`` top-level tests with several layers; ``dv/unit/sched``.
+     - ``abort_mid_tile`` and ``bus_error_mid_tile`` (four passes per tile, abort or DECERR at several points, then a normal job); ``dv/unit/sched`` random stops.
    * - 14
      - A plane at 0x80000F80 with 256Bx1 lines: the first line crosses 4 KB, and if it is split the two bursts share the ID ``{0, entry, row}``.
      - high
      - Line rows are split at 4 KB; the low three ID bits number the bursts of the line (at most eight).
-     - ``dv/unit/rd_dma`` 4 KB-straddling planes; AXI ID and 4 KB checkers in every top-level test.
+     - ``plane_4k_straddle`` (planes 32 to 128 bytes below 4 KB, every line shape); ``dv/unit/rd_dma``; AXI ID and 4 KB checkers in every top-level test.
    * - 15
      - Reset with a write burst half sent: the interconnect still expects the remaining beats and takes the next job's data for them; a read from before reset can come back afterwards.
      - high
@@ -115,4 +115,4 @@ Second review
      - A prefetched job's configuration error is reported while the job before it still runs; the driver retires the wrong job.
      - high
      - Reports follow doorbell order, and LAST_STATUS carries the job's sequence number.
-     - ``desc_error_queued`` and ``config_errors`` top-level tests; ``dv/unit/frontend``.
+     - ``queued_config_error_order`` and ``desc_error_queued``; ``dv/unit/frontend`` in-order reports.

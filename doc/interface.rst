@@ -217,7 +217,10 @@ check or descriptor read has failed is reported only after every earlier job
 has ended. When a job ends, ``LAST_STATUS``, ``LAST_TAG`` and
 ``LAST_CYCLES`` change together in one cycle and the matching ``IRQ_RAW`` bit
 (DONE, ERROR or ABORTED) is set. ``LAST_STATUS.SEQ`` names the job, so
-software can match reports to doorbells. ``LAST_CYCLES`` counts from the
+software can match reports to doorbells. The registers hold only the last
+report: when two jobs end within a few cycles (a done job followed by a
+queued job that failed its checks), the first report is visible only
+through its ``IRQ_RAW`` bit. ``LAST_CYCLES`` counts from the
 cycle the job becomes active to the cycle it completes; it is 0 for a job
 that never became active.
 
@@ -226,10 +229,12 @@ write, ends the job in bus error with code READ_BUS or WRITE_BUS. A write to
 ``CTRL.ABORT`` ends the running job as aborted and discards every queued job;
 discarded jobs are not reported one by one, and ``IRQ_RAW.ABORTED`` is set if
 anything was ended or discarded. Error and abort take the same path: the tile
-scheduler finishes the passes of the tile it has started and stops, writes
-not yet issued on AXI are dropped, the pipeline drains, and the job
+scheduler issues the remaining passes of the tile it has started and then no
+more, passes already issued (up to eight, which can reach two tiles ahead)
+run to the end, writes not yet issued on AXI are dropped, and the job
 completes when every started tile has drained and no read or write is
-outstanding. Read data that returned with an error is used as if it were
+outstanding. An aborted job can therefore still read for a few thousand
+cycles, and it writes nothing that was not already issued. Read data that returned with an error is used as if it were
 valid. After an error or abort the output inside the target is undefined;
 memory outside it is untouched.
 

@@ -1,0 +1,263 @@
+Aflao-VPP design
+================
+
+This is the microarchitecture as a new colleague needs it: what each unit
+does, how data and control move between them, and the rules that keep the
+hazards away. The interface specification (``doc/interface.rst``) says what
+the block does; this document says how.
+
+Overview
+--------
+
+Everything runs on ``clk`` with the synchronous active-low ``rst_n``. The
+units form one in-order pipeline from the tile scheduler to the write DMA;
+the only reordering in the block is of AXI read responses, which the read DMA
+routes by ID. Units talk through SystemVerilog interfaces with modports
+(``rtl/if/``) that carry valid/ready streams of the payload structs in
+``afl_pkg``. Every unit registers its stream outputs (``afl_skid``), so no
+combinational path crosses a unit boundary.
+
+.. code-block:: text
+
+   front end --cfg_bus--> every unit           status_bus <-- every unit
+   tile scheduler -> geometry -> surface cache -> unpack/CUPS -> resampler
+        -> input color -> blender -> output color/formatter -> write DMA
+   read DMA: cache fills, descriptor/table reads, mesh and TNR clients
+
+The front end owns the active configuration (``afl_cfg_if.cfg``, the whole
+descriptor as ``afl_desc_t``) and drives ``job_start``, ``job_active`` and
+``stop``. Units index per-slot fields with the slot number that rides with
+each pass or quad; the fields hold still for the whole job, so a slot lookup
+is a plain mux. Units report progress, idleness, bus errors and FP16 warnings
+on ``afl_status_if``, each through its own modport.
+
+Two builds come from one source: ``rtl/afl_vpp_small.f`` defines
+``AFL_BUILD_SMALL`` and ``afl_pkg`` derives the slot count, pixels per clock
+(PPC), AXI width, cache size and tracker size from it. The small build ties
+off TNR with ``afl_tnr_tieoff``.
+
+Job front end
+-------------
+
+``afl_job_frontend`` holds the APB register file (``afl_fe_apb_regs``), the
+doorbell queue with sequence numbers (``afl_fe_doorbell``), a shared read
+client for descriptors and tables (``afl_fe_reader``), the configuration
+checks (``afl_fe_cfg_check``), surface ids (``afl_fe_surface_ids``), the table
+loader (``afl_fe_table_loader``) and the job state (``afl_fe_job_ctrl``).
+
+A queued job goes through fetch, check, surface ids, then waits. When the
+running job has completed, the loader fetches the new job's tables and writes
+them on the table bus, and then the pending bank is copied into the active
+bank in one cycle and ``job_start`` pulses. Because tables load only after
+completion, no unit ever sees a table change under a running job. The checks
+run as a job-level pipeline and a per-slot pipeline (one slot per cycle),
+then a priority pick of the lowest code. A failed job is held until every
+earlier job has been reported, so reports follow doorbell order.
+
+Completion is ``sched_done``, every started tile drained
+(``tile_drained`` count equals ``tiles_issued``), write DMA idle, no pixel
+read outstanding and TNR idle, for two consecutive cycles. The two-cycle rule
+covers the cycle in which the last segment has left the formatter but the
+write DMA's idle flag has not yet fallen.
+
+Error and abort share one path: ``stop`` rises, the scheduler finishes the
+passes of the tile it has started and sets ``sched_done``, the write DMA drops
+writes not yet issued and completes their fences, and the pipeline drains. A
+started tile always gets its last pass, so the blender always drains it and
+no accumulator is left half composed.
+
+Tile scheduler
+--------------
+
+``afl_tile_sched`` walks tiles in raster order from the target's top-left
+(``afl_sched_walk``), clips the tile to the target and sub-frame, intersects
+each enabled slot's destination rectangle, culls empty passes and passes
+inside one masked clear rectangle, and issues one pass per cycle. The clip
+and cull steps are registered separately to keep the 16-bit compares short.
+A tile with no pass gets a background pass. Passes in flight are limited to
+``PASS_CREDITS``; the blender returns a credit per pass.
+
+Geometry engine
+---------------
+
+``afl_geom_setup`` prepares each pass in five stages: the walk bounds, the
+source position of the first quad (the only multiply per pass, split over
+two stages) and the increments per lane, quad and row.
+``afl_geom_walk`` then walks quads of PPC pixels aligned to PPC in
+composition coordinates, with U14.16 adds only, and ``afl_geom_fp`` turns a
+quad into a footprint request in four stages: lane mask (pass box and masked
+clear rectangles), lane positions, phases, first taps, fill flags, the
+window at the smallest tap and the record for the resampler.
+
+The request's clamp box is the source box cut down to the span of the quad's
+taps. The cache replaces columns and rows outside it by the nearest inside,
+which gives clamping at the source edge, and it fetches only lines that the
+taps touch. Without the cut, a 1:1 quad's 8x5 window reached four rows below
+and one line to the right of what it needed, and four layers read 1.55 times
+their pixels. Every item of a pass, including background items and quads
+without lanes, flows to the blender; items that need no pixels carry
+``nofetch``.
+
+The record (``afl_src_pkg::afl_src_rec_t``, 192 bits) holds the destination
+quad in compact form and the plan for the resampler: per-lane phases and first
+tap positions in the footprint, and strip buffer control. The unpack stage
+also reads the plan, to raise FP16 warnings only for pixels under live taps.
+Warp mode (``afl_geom_warp``) has its entry points but is not built.
+
+Surface cache
+-------------
+
+The cache holds 256-byte lines in one of four shapes in 16 single-port banks
+of 32-byte words. ``afl_cache_addr`` clamps the window, splits it into word
+columns and rows and produces up to ten line lookups with their sets.
+``afl_cache_tags`` compares each set against the one line that falls in it,
+then allocates at most one miss per clock, preferring a free way and else an
+unreferenced, settled one; a line with references or a fill in flight is
+never replaced. Reference counts rise at lookup and fall when the data stage
+issues the read. ``afl_cache_ways`` assigns ways to shapes at job start, one
+per shape in use and the rest in proportion to streams.
+
+The request then waits in the 256-entry latency FIFO
+(``afl_cache_latency_fifo``, RAM-backed) while its fills are in flight.
+``afl_cache_data`` issues requests in order once all their lines are valid,
+reads the up to fifteen words from distinct banks in one cycle and assembles
+the 8x5 footprint of up to 8 bytes per pixel. ``afl_cache_fill_buf`` takes
+one fill beat per cycle, writes a word when its bank is not being read, takes
+priority when nearly full, and marks a line valid when its last word is in.
+Fill requests (``afl_cache_fill_req``) are clipped to the plane's padded
+width and height, so the cache never reads outside a plane.
+
+Bank and set placement follow the plan: bank = (word column + 3 x row) mod 16,
+the set of 256Bx1 and 32Bx8 lines is the bank of their first word, 128Bx2 and
+64Bx4 lines use half the unreduced first-word bank, and lines whose set has
+bit 3 set use bank address ``{way, word index XOR 1}``. The unit testbench
+checks exhaustively that no two lines of a way collide and that the lines of
+every footprint fall in distinct sets.
+
+Read DMA
+--------
+
+``afl_rd_tracker`` gives each line fill one of 32 entries (16 small) and
+walks the line's rows, one burst per row, two where a row crosses 4 KB. The
+ID is ``{0, entry, burst}`` with a burst counter, so a line has up to eight
+distinct IDs and an entry is freed only when all its bursts have returned.
+Each burst remembers where its first beat lands, so beats of different bursts
+may interleave. On the 128-bit bus a word takes two beats: lower halves wait
+in a RAM indexed by ``{entry, burst}`` until their upper half arrives, and the
+pair goes to the cache on consecutive cycles.
+
+``afl_rd_dma`` arbitrates round robin between the tracker and the clients
+(descriptor and tables, mesh, three TNR clients), registers AR, and routes R
+by ID. Every client reserves room for its data before its request goes out,
+so ``rready`` stays high.
+
+Unpack, chroma upsampler and resampler
+--------------------------------------
+
+``afl_unpack_fmt`` extracts components from the footprint bytes for the four
+ARGB8 orders, A2R10G10B10 and FP16 RGBA, widens them by MSB replication or
+zero padding and applies the FP16 special-value mode. ``afl_cups`` is the
+chroma upsampler stage, in bypass for single-plane formats.
+
+``afl_resampler`` has the horizontal filter (``afl_rsmp_hfilt``), the strip
+buffer (``afl_rsmp_strip``, 12 rows through ``afl_ram_1r1w``), the vertical
+filter (``afl_rsmp_vfilt``) and the coefficient store (``afl_rsmp_coef``).
+The 1-tap path is built; the multi-tap filters and the strip buffer's
+vertical use are not. A tile row spans up to TILE_W/PPC + 1 quads when the
+target's left edge is not a multiple of PPC, so the strip rows are 17 quads
+deep.
+
+Input color
+-----------
+
+``afl_in_color`` has every stage at its final latency: the YUV-to-RGB matrix
+(``afl_in_color_matrix``), the EOTF and PQ LUT lanes (``afl_in_color_lut``),
+the tone map (``afl_in_color_tone``) and the inverse path, all in bypass now,
+ending in ``afl_in_color_to_fp16``. The code-to-FP16 conversion needs no
+multiplier: c / 65535 is the 16-bit code repeated after the binary point, so
+normalizing two copies gives the correctly rounded result (the sticky bit is
+never zero, so there are no ties).
+
+Blender
+-------
+
+``afl_blender_lane`` computes the factors (U1.16) and, per component, one
+``afl_fp16_dot2``: the exact sum of the two products, rounded once to FP16.
+``afl_blender_acc`` holds two accumulators of PPC lane RAMs each (80 bits:
+FP16 RGBA and the fill alpha), with pixel (x, y) in lane (x + y) mod PPC so a
+row quad or a column quad reads in one cycle, and per-pixel covered bits in
+flops, cleared in one cycle at a tile's first pass. An uncovered pixel reads
+as the background.
+
+Hazards: a quad whose pixels are still being written by the 14-stage blend
+pipeline waits (in-flight compare on buffer, row and quad); this happens only
+between short passes. A tile claims a buffer only when that buffer's
+previous drain has finished. ``afl_blender_drain`` reads the finished buffer
+at PPC pixels per clock, row quads in raster order, or column quads in
+column-major order when the output is transposed, and applies the alpha-fill
+mode. Blending and draining run at full rate at the same time.
+
+Output color and formatter
+--------------------------
+
+``afl_out_color`` has OCSC0, the OETF and OCSC1 as stages in bypass with
+their final latencies, the output hub that picks the output and TNR sources,
+and the alpha-fill choice. ``afl_out_quantize`` converts FP16 to n-bit codes
+exactly with the rounding modes, ``afl_out_addr`` applies output transpose
+and flips to addresses, ``afl_out_pack`` packs bytes and strobes, and
+``afl_out_emit`` merges lanes into 32-byte word segments for the write DMA
+and pulses ``tile_drained`` once per tile.
+
+TNR
+---
+
+``afl_tnr`` has its final ports: the tap from the output hub, three read
+clients and the TNR and alpha write clients. Disabled, it accepts the tap and
+moves no data. Its processing is not built yet.
+
+Write DMA
+---------
+
+Each client has an ``afl_wr_gather``: it merges segments to the same word,
+builds bursts of up to 256 bytes that never cross 4 KB, and closes a burst on
+a gap, on a fence or after 16 idle cycles. ``afl_wr_issue`` arbitrates the
+clients weighted round robin, allocates one of 16 AWIDs and issues AW only for
+a burst whose data is buffered; ``afl_wr_wsend`` sends the W beats in AW
+order. ``afl_wr_fence`` reports a fence once every write up to it has its B
+response or was dropped. While ``stop`` is high, strobes are cleared at the
+input and unissued bursts are discarded.
+
+RAMs
+----
+
+Arrays above 4,096 bits go through ``afl_ram_sp`` and ``afl_ram_1r1w`` to the
+ASAP7 macros; smaller arrays are flops. The wrappers pick the macro with the
+fewest wasted bits plus a per-instance overhead.
+
+=============================== ================================ ==========
+RAM                             organization                     bits
+=============================== ================================ ==========
+surface cache data              16 banks x 128 x 256, one port   512 K
+cache latency FIFO              256 x 493, 1R1W                  126 K
+resampler strip buffer          12 rows x 17 x 256, 1R1W         52 K
+tile accumulators               2 x 4 lanes x 512 x 80, 1R1W     320 K
+read DMA half-word store        128 x 129, 1R1W (small build)    16 K
+=============================== ================================ ==========
+
+The latency FIFO entry is wider than planned (the plan assumed about 50 K)
+because it carries the bank addresses and line slots of all fifteen words
+next to the 192-bit record; working out the bank addresses after the FIFO
+would save about a quarter.
+
+Verification
+------------
+
+Each unit has a bound checker with concurrent assertions on its handshakes,
+FIFOs and invariants (``*_chk.sv``, bound by ``*_bind.sv``, listed in
+``rtl/afl_vpp_checkers.f``). The hardest units have their own testbenches in
+``dv/unit/``. The top-level testbench (``dv/tb``, ``dv/env``) drives APB,
+serves AXI from a memory model with latency, stalls, reordering, error
+injection and guard regions, and compares the whole memory image after every
+job with the transaction-level reference model (``dv/model``), written from
+the specification. ``dv/mutants`` holds the drawn one-line faults that show
+the tests notice changes.
