@@ -217,10 +217,17 @@ check or descriptor read has failed is reported only after every earlier job
 has ended. When a job ends, ``LAST_STATUS``, ``LAST_TAG`` and
 ``LAST_CYCLES`` change together in one cycle and the matching ``IRQ_RAW`` bit
 (DONE, ERROR or ABORTED) is set. ``LAST_STATUS.SEQ`` names the job, so
-software can match reports to doorbells. The registers hold only the last
-report: when two jobs end within a few cycles (a done job followed by a
-queued job that failed its checks), the first report is visible only
-through its ``IRQ_RAW`` bit. ``LAST_CYCLES`` counts from the
+software can match reports to doorbells. The LAST registers hold only the
+latest report, so when two jobs end within a few cycles (a done job followed
+by a queued job that failed its checks) the first one is overwritten there.
+Every report is also pushed, in the same cycle, into an eight-entry report
+queue: ``REPORT_STATUS``, ``REPORT_TAG`` and ``REPORT_CYCLES`` show the
+oldest unread report (``REPORT_STATUS.VALID`` set), ``QUEUE_STATUS.REPORTS``
+counts the waiting ones, and writing 1 to ``REPORT_POP`` drops the oldest. A
+report that arrives while eight are waiting replaces nothing: it is dropped,
+and ``REPORT_STATUS.LOST`` stays set until the next pop. A pop and a push in
+the same cycle both take effect. Software that retires jobs in doorbell order
+reads the queue. ``LAST_CYCLES`` counts from the
 cycle the job becomes active to the cycle it completes; it is 0 for a job
 that never became active.
 

@@ -49,10 +49,6 @@ Not built yet
 Weaknesses found by reasoning or review
 ---------------------------------------
 
-* The status registers hold one report. A done job followed within cycles by
-  a queued job that failed its checks leaves only the second report readable;
-  the first is seen only as ``IRQ_RAW.DONE`` (``queued_config_error_order``
-  shows a gap of two cycles). A report queue would keep both.
 * After an abort or error, passes already issued (up to two tiles ahead) still
   read their sources before the job completes, which delays the next job by a
   few thousand cycles.

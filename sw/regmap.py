@@ -35,6 +35,7 @@ REGS = [
     (0x01C, "QUEUE_STATUS", "RO", 0,
      [("QUEUED", 0, 3, "jobs waiting, 0 to 4"), ("ACTIVE", 3, 1, "a job is running"),
       ("FULL", 4, 1, "queue full"), ("ABORTING", 5, 1, "abort in progress"),
+      ("REPORTS", 8, 4, "reports waiting in the report queue, 0 to 8"),
       ("NEXT_SEQ", 16, 16, "sequence number of the next accepted doorbell")],
      "Queue status"),
     (0x020, "REFUSED", "RO", 0, [("COUNT", 0, 32, "refused doorbell writes")],
@@ -48,6 +49,16 @@ REGS = [
     (0x034, "LAST_TAG", "RO", 0, [("TAG", 0, 32, "JOB_TAG of the descriptor")], "Job tag of the last completed job"),
     (0x038, "LAST_CYCLES", "RO", 0, [("CYCLES", 0, 32, "saturating")], "Cycles of the last completed job"),
     (0x03C, "CYCLE_COUNT", "RO", 0, [("CYCLES", 0, 32, "saturating")], "Cycles of the running job so far"),
+    (0x060, "REPORT_STATUS", "RO", 0,
+     [("END_STATE", 0, 2, "as LAST_STATUS"), ("VALID", 2, 1, "a report is waiting"),
+      ("LOST", 3, 1, "reports were dropped on a full queue since the last pop"),
+      ("ERR_SLOT", 4, 3, ""), ("ERR_SLOT_VALID", 7, 1, ""),
+      ("ERR_CODE", 8, 8, ""), ("SEQ", 16, 16, "")],
+     "Oldest unread job report"),
+    (0x064, "REPORT_TAG", "RO", 0, [("TAG", 0, 32, "")], "Job tag of the oldest unread report"),
+    (0x068, "REPORT_CYCLES", "RO", 0, [("CYCLES", 0, 32, "")], "Cycles of the oldest unread report"),
+    (0x06C, "REPORT_POP", "WO", 0, [("POP", 0, 1, "write 1 to drop the oldest report")],
+     "Report queue pop"),
     (0x040, "WARN", "W1C", 0,
      [("UNPACK", 0, 3, "source unpack"), ("FITP_CSC0", 3, 3, "FITP CSC0"),
       ("BITP_CSC1", 6, 3, "BITP CSC1"), ("BLENDER", 9, 3, "blender"),
@@ -377,6 +388,9 @@ def check_layout():
 
 def c_name(s):
     return s.replace(".", "_").upper()
+
+
+REGS.sort(key=lambda r: r[0])
 
 
 def gen_header():
