@@ -276,6 +276,13 @@ output at 0x040, clear rectangles at 0x140, TNR at 0x180, filter at 0x300 and
 eight slots of 0x240 bytes from 0x400. Addresses are 64-bit fields of which
 bits 39:0 are used.
 
+Fields of the reference structures that are not here: block-linear kinds and
+heights, system-cache hints, CRC and Sobel outputs (not part of this block),
+the output's padded sizes (the output plane pitches take their place), the
+write cache's channel enables (the write arbiter weights take their place),
+and the filter override bits and curve indices (coefficient tables and curves
+always come from memory, through the table pointers).
+
 .. include:: regmap_tables.rst.inc
    :start-after: Descriptor fields
 
