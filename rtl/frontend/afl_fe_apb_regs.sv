@@ -2,8 +2,10 @@
 //
 // Reads are decoded in the setup phase and returned from flops, so every
 // access completes with zero wait states. The register file also keeps the
-// refused-doorbell count, the status of the last finished job, the sticky
-// FP16 warnings and the interrupt events.
+// refused-doorbell count, the status of the last finished job, an
+// eight-entry queue of job reports, the sticky FP16 warnings and the
+// interrupt events. A report that finds the queue full is dropped and sets
+// LOST until the next pop, unless a pop frees an entry in the same cycle.
 module afl_fe_apb_regs
   import afl_pkg::*;
   import afl_fe_pkg::*;
@@ -55,6 +57,10 @@ module afl_fe_apb_regs
   localparam logic [APB_AW-1:0] AddrIrqRaw = 12'h050;
   localparam logic [APB_AW-1:0] AddrIrqMask = 12'h054;
   localparam logic [APB_AW-1:0] AddrIrqStatus = 12'h058;
+  localparam logic [APB_AW-1:0] AddrReportStatus = 12'h060;
+  localparam logic [APB_AW-1:0] AddrReportTag = 12'h064;
+  localparam logic [APB_AW-1:0] AddrReportCycles = 12'h068;
+  localparam logic [APB_AW-1:0] AddrReportPop = 12'h06C;
 
   localparam logic [31:0] IdValue = 32'h4146_4C56;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -69,6 +75,8 @@ module afl_fe_apb_regs
   localparam int unsigned IrqRefused = 3;
   localparam int unsigned IrqWarn = 4;
   localparam int unsigned WarnBits = WARN_STAGES * 3;
+  localparam int unsigned ReportPtrW = $clog2(REPORT_DEPTH);
+  localparam logic [REPORT_COUNT_W-1:0] ReportFull = REPORT_COUNT_W'(REPORT_DEPTH);
 
   logic ready_q;
   logic setup;
@@ -99,6 +107,16 @@ module afl_fe_apb_regs
   logic [WarnBits-1:0] warn_clear;
   logic refused;
   logic [IrqBits-1:0] irq_status;
+  afl_fe_report_t report_mem[REPORT_DEPTH];
+  logic [ReportPtrW-1:0] report_wr_ptr_q;
+  logic [ReportPtrW-1:0] report_rd_ptr_q;
+  logic [REPORT_COUNT_W-1:0] report_count_q;
+  logic report_head_valid;
+  afl_fe_report_t report_head;
+  logic report_pop;
+  logic report_push;
+  logic report_drop;
+  logic report_lost_q;
 
   // Handshake
   assign setup = psel && !penable;
@@ -125,7 +143,10 @@ module afl_fe_apb_regs
       AddrVersion: read_data = VersionValue;
       AddrBuild: read_data = BuildValue;
       AddrDoorbellHi: read_data = {24'd0, doorbell_hi_q};
-      AddrQueueStatus: read_data = {next_seq, 10'd0, aborting, queue_full, job_active, queue_count};
+      AddrQueueStatus:
+      read_data = {
+        next_seq, 4'd0, report_count_q, 2'd0, aborting, queue_full, job_active, queue_count
+      };
       AddrRefused: read_data = refused_q;
       AddrLastStatus:
       read_data = {
@@ -138,6 +159,18 @@ module afl_fe_apb_regs
       AddrIrqRaw: read_data = 32'(irq_raw_q);
       AddrIrqMask: read_data = 32'(irq_mask_q);
       AddrIrqStatus: read_data = 32'(irq_status);
+      AddrReportStatus:
+      read_data = {
+        report_head.seq,
+        report_head.code,
+        report_head.slot_valid,
+        report_head.slot,
+        report_lost_q,
+        report_head_valid,
+        report_head.end_state
+      };
+      AddrReportTag: read_data = report_head.tag;
+      AddrReportCycles: read_data = report_head.cycles;
       default: read_data = '0;
     endcase
   end
@@ -207,8 +240,52 @@ module afl_fe_apb_regs
     end
   end
 
+  // Report queue
+  // afl_fifo is not used because its registered in_ready refuses a push on a
+  // full queue even when a pop frees an entry in the same cycle.
+  assign report_head_valid = report_count_q != '0;
+  assign report_pop = write_access && paddr == AddrReportPop && pstrb[0] && pwdata[0] &&
+      report_head_valid;
+  assign report_push = report_valid && (report_count_q != ReportFull || report_pop);
+  assign report_drop = report_valid && !report_push;
+
+  always_ff @(posedge clk) begin
+    if (report_push) begin
+      report_mem[report_wr_ptr_q] <= report;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_wr_ptr_q <= '0;
+      report_rd_ptr_q <= '0;
+      report_count_q  <= '0;
+      report_lost_q   <= 1'b0;
+    end else begin
+      if (report_push) begin
+        report_wr_ptr_q <= report_wr_ptr_q + 1'b1;
+      end
+      if (report_pop) begin
+        report_rd_ptr_q <= report_rd_ptr_q + 1'b1;
+      end
+      if (report_push && !report_pop) begin
+        report_count_q <= report_count_q + 1'b1;
+      end else if (report_pop && !report_push) begin
+        report_count_q <= report_count_q - 1'b1;
+      end
+      if (report_drop) begin
+        report_lost_q <= 1'b1;
+      end else if (report_pop) begin
+        report_lost_q <= 1'b0;
+      end
+    end
+  end
+
+  // The entries are not reset, so an empty queue reads as zero.
+  assign report_head = report_head_valid ? report_mem[report_rd_ptr_q] : '0;
+
   // Warnings
-  assign warn_clear = write_access && paddr == AddrWarn ? WarnBits'(pwdata & byte_mask) : '0;
+  assign warn_clear  = write_access && paddr == AddrWarn ? WarnBits'(pwdata & byte_mask) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -8,6 +8,8 @@ package afl_fe_pkg;
   localparam int unsigned FETCH_BYTES_W = 14;
   localparam int unsigned QUEUE_COUNT_W = 3;
   localparam int unsigned SEQ_W = 16;
+  localparam int unsigned REPORT_DEPTH = 8;
+  localparam int unsigned REPORT_COUNT_W = $clog2(REPORT_DEPTH + 1);
   localparam int unsigned PLANE_COUNT = DESC_SLOTS * PLANES;
   localparam int unsigned TABLE_FIFO_DEPTH = 64;
   localparam int unsigned TABLE_WORDS_PER_BEAT = AXI_DW / TABLE_DATA_W;

@@ -19,5 +19,10 @@ bind afl_job_frontend afl_job_frontend_chk u_afl_job_frontend_chk (
     .rd_req_len      (rd.req_len),
     .rd_req_tag      (rd.req_tag),
     .table_push      (tbl_push_valid),
-    .table_fifo_ready(u_tables.fifo_in_ready)
+    .table_fifo_ready(u_tables.fifo_in_ready),
+    .report_valid    (report_valid),
+    .report_push     (u_regs.report_push),
+    .report_pop      (u_regs.report_pop),
+    .report_count    (u_regs.report_count_q),
+    .report_lost     (u_regs.report_lost_q)
 );

@@ -3,25 +3,30 @@ module afl_job_frontend_chk
   import afl_pkg::*;
   import afl_fe_pkg::*;
 (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic                                                     psel,
-    input logic                                                     penable,
-    input logic                                                     pready,
-    input logic                                                     pslverr,
-    input logic      [QUEUE_COUNT_W-1:0]                            queue_count,
-    input afl_desc_t                                                cfg_bank,
-    input logic      [   DESC_SLOTS-1:0][PLANES-1:0][SURF_ID_W-1:0] surface_id,
-    input logic                                                     job_start,
-    input logic                                                     job_active,
-    input logic                                                     stop,
-    input logic                                                     rd_req_valid,
-    input logic                                                     rd_req_ready,
-    input logic      [       ADDR_W-1:0]                            rd_req_addr,
-    input logic      [              7:0]                            rd_req_len,
-    input logic      [     RD_TAG_W-1:0]                            rd_req_tag,
-    input logic                                                     table_push,
-    input logic                                                     table_fifo_ready
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      psel,
+    input logic                                                      penable,
+    input logic                                                      pready,
+    input logic                                                      pslverr,
+    input logic      [ QUEUE_COUNT_W-1:0]                            queue_count,
+    input afl_desc_t                                                 cfg_bank,
+    input logic      [    DESC_SLOTS-1:0][PLANES-1:0][SURF_ID_W-1:0] surface_id,
+    input logic                                                      job_start,
+    input logic                                                      job_active,
+    input logic                                                      stop,
+    input logic                                                      rd_req_valid,
+    input logic                                                      rd_req_ready,
+    input logic      [        ADDR_W-1:0]                            rd_req_addr,
+    input logic      [               7:0]                            rd_req_len,
+    input logic      [      RD_TAG_W-1:0]                            rd_req_tag,
+    input logic                                                      table_push,
+    input logic                                                      table_fifo_ready,
+    input logic                                                      report_valid,
+    input logic                                                      report_push,
+    input logic                                                      report_pop,
+    input logic      [REPORT_COUNT_W-1:0]                            report_count,
+    input logic                                                      report_lost
 );
 
   // APB
@@ -71,6 +76,50 @@ module afl_job_frontend_chk
   // Table beats always find room
   a_table_room :
   assert property (@(posedge clk) disable iff (!rst_n) table_push |-> table_fifo_ready);
+
+  // Report queue
+  a_report_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_count <= REPORT_COUNT_W'(REPORT_DEPTH));
+
+  a_report_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 report_count == $past(
+      report_count
+  ) + REPORT_COUNT_W'($past(
+      report_push
+  )) - REPORT_COUNT_W'($past(
+      report_pop
+  )));
+
+  a_report_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid && (report_count != REPORT_COUNT_W'(REPORT_DEPTH) || report_pop) |->
+      report_push);
+
+  a_report_push_source :
+  assert property (@(posedge clk) disable iff (!rst_n) report_push |-> report_valid);
+
+  a_report_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) report_pop |-> report_count != '0);
+
+  a_report_lost_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_lost |-> report_count == REPORT_COUNT_W'(REPORT_DEPTH));
+
+  a_report_lost_set :
+  assert property (@(posedge clk) disable iff (!rst_n) !report_lost ##1 report_lost |-> $past(
+      report_valid && !report_push
+  ));
+
+  c_report_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) report_valid && !report_push);
+
+  c_report_pop_push :
+  cover property (@(posedge clk) disable iff (!rst_n) report_push && report_pop);
+
+  c_report_pop_push_full :
+  cover property (@(posedge clk) disable iff (!rst_n) report_push && report_pop &&
+      report_count == REPORT_COUNT_W'(REPORT_DEPTH));
 
   c_stop :
   cover property (@(posedge clk) disable iff (!rst_n) stop);

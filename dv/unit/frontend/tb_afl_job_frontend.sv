@@ -30,6 +30,7 @@ module tb_afl_job_frontend;
   localparam longint unsigned CurveBad = 64'h0_00E1_0000;
   localparam longint unsigned ErrBase = 64'h0_00E0_0000;
   localparam longint unsigned ErrEnd = 64'h0_00F0_0000;
+  localparam int unsigned ReportDepth = 8;
 
   typedef struct {
     int unsigned seq;
@@ -39,6 +40,7 @@ module tb_afl_job_frontend;
     bit slot_valid;
     int unsigned tag;
     int unsigned cycles;
+    int at;
   } report_t;
 
   typedef struct {
@@ -95,6 +97,11 @@ module tb_afl_job_frontend;
   logic [7:0] image[DESC_SIZE];
   read_t reads[$];
   report_t reports[$];
+  report_t queued[$];
+  bit queued_lost;
+  bit pop_push_seen;
+  int report_latency;
+  logic [3:0] write_strobe;
   logic [63:0] tables[int unsigned];
   int table_writes;
 
@@ -129,7 +136,7 @@ module tb_afl_job_frontend;
     pwrite  <= write;
     paddr   <= addr;
     pwdata  <= wdata;
-    pstrb   <= 4'hF;
+    pstrb   <= write_strobe;
     @(posedge clk);
     penable <= 1'b1;
     @(posedge clk);
@@ -323,6 +330,19 @@ module tb_afl_job_frontend;
   // Monitors
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
+    bit pop;
+    bit full;
+    pop = psel && penable && pready && pwrite && paddr == 12'(REG_REPORT_POP) && pstrb[0] &&
+        pwdata[0];
+    if (!rst_n) begin
+      queued.delete();
+      queued_lost = 1'b0;
+    end else if (pop && queued.size() != 0) begin
+      void'(queued.pop_front());
+      queued_lost = 1'b0;
+    end
+    full = queued.size() == ReportDepth;
+    if (rst_n && pop && u_dut.report_valid) pop_push_seen = 1'b1;
     if (rst_n && u_dut.report_valid) begin
       report_t r;
       r.seq = u_dut.report.seq;
@@ -332,7 +352,10 @@ module tb_afl_job_frontend;
       r.slot_valid = u_dut.report.slot_valid;
       r.tag = u_dut.report.tag;
       r.cycles = u_dut.report.cycles;
+      r.at = cycle;
       reports.push_back(r);
+      if (full) queued_lost = 1'b1;
+      else queued.push_back(r);
     end
     if (rst_n && tbl.valid) begin
       tables[{tbl.table_id, tbl.slot, tbl.header, tbl.index}] = tbl.data;
@@ -396,6 +419,66 @@ module tb_afl_job_frontend;
     end
   endtask
 
+  // Oldest report and count against the model
+  task automatic check_queue_head();
+    report_t r;
+    logic [31:0] status_value;
+    status_value = {28'd0, queued_lost, 3'd0};
+    if (queued.size() != 0) begin
+      r = queued[0];
+      status_value = {
+        16'(r.seq), 8'(r.code), r.slot_valid, 3'(r.slot), queued_lost, 1'b1, 2'(r.end_state)
+      };
+    end
+    expect_reg(12'(REG_QUEUE_STATUS), 32'(queued.size()) << REG_QUEUE_STATUS_REPORTS_LSB,
+               32'hF << REG_QUEUE_STATUS_REPORTS_LSB);
+    expect_reg(12'(REG_REPORT_STATUS), status_value, '1);
+    expect_reg(12'(REG_REPORT_TAG), queued.size() != 0 ? r.tag : 0, '1);
+    expect_reg(12'(REG_REPORT_CYCLES), queued.size() != 0 ? r.cycles : 0, '1);
+  endtask
+
+  // Read and pop every waiting report, oldest first
+  task automatic drain_queue(input int expected);
+    if (queued.size() != expected) begin
+      fail($sformatf("%0d reports queued, expected %0d", queued.size(), expected));
+    end
+    while (queued.size() != 0) begin
+      check_queue_head();
+      apb_write(12'(REG_REPORT_POP), 32'h1, 1'b0);
+    end
+    check_queue_head();
+  endtask
+
+  // Jobs with a pop swept across the cycle of their report until the two meet.
+  // With full set, config errors from DescC top the queue up before each job.
+  task automatic pop_at_report(input bit full, inout int unsigned seq);
+    pop_push_seen = 1'b0;
+    for (int attempt = 0; attempt < 7 && !pop_push_seen; attempt++) begin
+      int offset;
+      int release_at;
+      int earlier;
+      offset = attempt % 2 == 0 ? attempt / 2 : -(attempt + 1) / 2;
+      while (full && queued.size() < ReportDepth) begin
+        earlier = reports.size();
+        doorbell(DescC, 1'b0);
+        wait_reports(earlier + 1);
+        seq++;
+      end
+      earlier  = reports.size();
+      hold_job = 1'b1;
+      doorbell(DescA, 1'b0);
+      wait (cfg_bus.job_active);
+      @(posedge clk);
+      release_at = cycle;
+      hold_job   = 1'b0;
+      while (cycle < release_at + report_latency - 2 + offset) @(posedge clk);
+      apb_write(12'(REG_REPORT_POP), 32'h1, 1'b0);
+      wait_reports(earlier + 1);
+      seq++;
+    end
+    if (!pop_push_seen) fail("no pop met a report in the same cycle");
+  endtask
+
   // One bad descriptor, checked for its code and slot
   task automatic config_case(input int unsigned seq, input int unsigned code, input bit slot_valid,
                              input int unsigned slot);
@@ -423,6 +506,7 @@ module tb_afl_job_frontend;
     paddr = '0;
     pwdata = '0;
     pstrb = '0;
+    write_strobe = 4'hF;
     pprot = '0;
     hold_job = 1'b0;
     inject_rd_err = 1'b0;
@@ -461,6 +545,12 @@ module tb_afl_job_frontend;
     expect_reg(12'(REG_IRQ_RAW), 0, '1);
     expect_reg(12'(REG_IRQ_MASK), 32'h1F, '1);
     expect_reg(12'(REG_IRQ_STATUS), 0, '1);
+    expect_reg(12'(REG_REPORT_STATUS), 0, '1);
+    expect_reg(12'(REG_REPORT_TAG), 0, '1);
+    expect_reg(12'(REG_REPORT_CYCLES), 0, '1);
+    expect_reg(12'(REG_REPORT_POP), 0, '1);
+    apb_write(12'(REG_REPORT_POP), 32'h1, 1'b0);
+    expect_reg(12'(REG_QUEUE_STATUS), 0, '1);
     expect_reg(12'h0FC, 0, '1);
     expect_reg(12'h044, 0, '1);
     apb_write(12'(REG_ID), 32'h1234_5678, 1'b0);
@@ -509,6 +599,12 @@ module tb_afl_job_frontend;
     apb_write(12'(REG_IRQ_STATUS), 32'h1, 1'b0);
     expect_reg(12'(REG_IRQ_RAW), 32'h0, '1);
     if (irq !== 1'b0) fail("irq not cleared");
+    check_queue_head();
+    apb_write(12'(REG_REPORT_POP), 32'h0, 1'b0);
+    write_strobe = 4'hE;
+    apb_write(12'(REG_REPORT_POP), 32'h1, 1'b0);
+    write_strobe = 4'hF;
+    drain_queue(1);
     seq++;
 
     // Queue full and refused doorbells
@@ -616,6 +712,12 @@ module tb_afl_job_frontend;
       config_case(seq++, ERR_TNR_CONFIG, 0, 0);
     end
 
+    // Full report queue: the first eight kept, the rest lost
+    if (!queued_lost) fail("no report lost on a full queue");
+    if (queued.size() != 0 && queued[0].seq != 1) fail("report queue does not start at seq 1");
+    expect_reg(12'(REG_REPORT_STATUS), 32'h8, 32'h8);
+    drain_queue(ReportDepth);
+
     // Descriptor error on a queued job while another job runs, in doorbell order
     reports.delete();
     base_image(32'hC000_0000);
@@ -650,7 +752,67 @@ module tb_afl_job_frontend;
     check_report(2, seq + 2, END_CONFIG_ERR, ERR_ODD_CORNER, 1, 0);
     check_report(3, seq + 3, END_BUS_ERR, ERR_TABLE_BUS, 1, 0);
     check_report(4, seq + 4, END_DONE, 0, 0, 0);
+    if (reports.size() > 1 && reports[1].at - reports[0].at > 4)
+      fail("queued bus error reported late");
+    expect_reg(12'(REG_LAST_STATUS), {16'(seq + 4), 16'h0004}, '1);
+    drain_queue(5);
     seq += 5;
+
+    // Done job and a queued config error, cycles apart
+    reports.delete();
+    base_image(32'hC100_0000);
+    store_image(DescA);
+    base_image(32'hC100_0001);
+    put(`AFL_F(D_OUT_TARGETRECTLEFT), 256);
+    store_image(DescB);
+    hold_job = 1'b1;
+    doorbell(DescA, 1'b0);
+    wait (cfg_bus.job_active);
+    doorbell(DescB, 1'b0);
+    repeat (2000) @(posedge clk);
+    hold_job = 1'b0;
+    wait_reports(2);
+    check_report(0, seq, END_DONE, 0, 0, 0);
+    check_report(1, seq + 1, END_CONFIG_ERR, ERR_TARGET_RECT, 0, 0);
+    if (reports.size() > 1 && reports[1].at - reports[0].at > 4) begin
+      fail($sformatf(
+           "config error reported %0d cycles after the done job", reports[1].at - reports[0].at));
+    end
+    expect_reg(12'(REG_LAST_STATUS), {
+               16'(seq + 1), 8'(ERR_TARGET_RECT), 4'd0, 1'b0, 1'b1, 2'(END_CONFIG_ERR)}, '1);
+    expect_reg(12'(REG_LAST_TAG), 32'hC100_0001, '1);
+    drain_queue(2);
+    seq += 2;
+
+    // Pop and push in the same cycle, on a queue with one report and on a full one
+    begin
+      int release_at;
+      reports.delete();
+      base_image(32'hE000_0001);
+      put(`AFL_F(D_OUT_TARGETRECTLEFT), 256);
+      store_image(DescC);
+      base_image(32'hE000_0000);
+      store_image(DescA);
+      active_addr = DescA;
+      hold_job = 1'b1;
+      doorbell(DescA, 1'b0);
+      wait (cfg_bus.job_active);
+      @(posedge clk);
+      release_at = cycle;
+      hold_job   = 1'b0;
+      wait_reports(1);
+      report_latency = reports[0].at - release_at;
+      seq++;
+      pop_at_report(1'b0, seq);
+      if (queued.size() != 1 || queued[0].seq != seq - 1)
+        fail("pop with push kept the wrong report");
+      check_queue_head();
+      pop_at_report(1'b1, seq);
+      if (queued_lost || queued.size() != ReportDepth || queued[$].seq != seq - 1) begin
+        fail("a report met by a pop on a full queue was lost");
+      end
+      drain_queue(ReportDepth);
+    end
 
     // Read error on the running job
     reports.delete();
@@ -716,6 +878,20 @@ module tb_afl_job_frontend;
     apb_write(12'(REG_WARN), 32'h0000_0800, 1'b0);
     expect_reg(12'(REG_WARN), 32'h0, '1);
     apb_write(12'(REG_IRQ_RAW), 32'h10, 1'b0);
+
+    // Reset empties the report queue
+    base_image(32'hF000_0000);
+    put(`AFL_F(D_OUT_TARGETRECTLEFT), 256);
+    for (int i = 0; i < ReportDepth + 1; i++) config_case(seq++, ERR_TARGET_RECT, 0, 0);
+    expect_reg(12'(REG_QUEUE_STATUS), 32'h0800, 32'h0F00);
+    expect_reg(12'(REG_REPORT_STATUS), 32'hC, 32'hC);
+    rst_n <= 1'b0;
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    check_queue_head();
+    expect_reg(12'(REG_QUEUE_STATUS), 0, '1);
+    expect_reg(12'(REG_REPORT_STATUS), 0, '1);
+    expect_reg(12'(REG_LAST_STATUS), 0, '1);
 
     $display("tb_afl_job_frontend: %0d cycles, %0d table writes", cycle, table_writes);
     if (errors == 0) $display("PASS");
