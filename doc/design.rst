@@ -52,7 +52,10 @@ bank in one cycle and ``job_start`` pulses. Because tables load only after
 completion, no unit ever sees a table change under a running job. The checks
 run as a job-level pipeline and a per-slot pipeline (one slot per cycle),
 then a priority pick of the lowest code. A failed job is held until every
-earlier job has been reported, so reports follow doorbell order.
+earlier job has been reported, so reports follow doorbell order. Each report
+updates the LAST registers and is pushed into an eight-entry report queue in
+the register file, a flop array rather than ``afl_fifo`` because a pop must
+make room for a push in the same cycle.
 
 Completion is ``sched_done``, every started tile drained
 (``tile_drained`` count equals ``tiles_issued``), write DMA idle, no pixel

@@ -224,9 +224,9 @@ Every report is also pushed, in the same cycle, into an eight-entry report
 queue: ``REPORT_STATUS``, ``REPORT_TAG`` and ``REPORT_CYCLES`` show the
 oldest unread report (``REPORT_STATUS.VALID`` set), ``QUEUE_STATUS.REPORTS``
 counts the waiting ones, and writing 1 to ``REPORT_POP`` drops the oldest. A
-report that arrives while eight are waiting replaces nothing: it is dropped,
-and ``REPORT_STATUS.LOST`` stays set until the next pop. A pop and a push in
-the same cycle both take effect. Software that retires jobs in doorbell order
+pop and a report in the same cycle both take effect, so a pop makes room even
+when eight are waiting. Otherwise a report that arrives while eight are
+waiting is dropped, and ``REPORT_STATUS.LOST`` stays set until the next pop. Software that retires jobs in doorbell order
 reads the queue. ``LAST_CYCLES`` counts from the
 cycle the job becomes active to the cycle it completes; it is 0 for a job
 that never became active.

@@ -35,6 +35,9 @@ class afl_reset_idle_test extends afl_vpp_test;
     env.apb.read_check(REG_IRQ_RAW, 32'h0);
     env.apb.read_check(REG_IRQ_MASK, 32'h1F);
     env.apb.read_check(REG_IRQ_STATUS, 32'h0);
+    env.apb.read_check(REG_REPORT_STATUS, 32'h0);
+    env.apb.read_check(REG_REPORT_TAG, 32'h0);
+    env.apb.read_check(REG_REPORT_CYCLES, 32'h0);
     env.apb.read_check(12'h7F0, 32'h0);
     afl_log::check(env.sys.irq === 1'b0, name, "irq not low out of reset");
   endtask

@@ -1,4 +1,38 @@
-// Shared surfaces, ends between passes, 4 KB straddles, report order and idle aborts
+// Shared surfaces, ends between passes, 4 KB straddles, report order, idle aborts and the report queue
+
+localparam int unsigned REPORT_QUEUE_DEPTH = 8;
+
+// A report that the report queue must hold
+class afl_report;
+  afl_job job;
+  bit [1:0] end_state;
+  bit [7:0] code;
+  bit slot_valid;
+  bit [2:0] slot;
+  bit [31:0] cycles;
+  bit cycles_known = 1'b0;
+
+  function new(afl_job job, bit [1:0] end_state, bit [7:0] code = ERR_NONE, bit slot_valid = 1'b0,
+               bit [2:0] slot = 3'd0);
+    this.job = job;
+    this.end_state = end_state;
+    this.code = code;
+    this.slot_valid = slot_valid;
+    this.slot = slot;
+  endfunction
+
+  function string sprint();
+    return $sformatf(
+        "%s (seq %0d, end state %0d, code 0x%02h, slot %0d valid %0d)",
+        job.name,
+        job.seq,
+        end_state,
+        code,
+        slot,
+        slot_valid
+    );
+  endfunction
+endclass
 
 // Helpers for tests that time an event against the block's reads
 virtual class afl_review_test extends afl_vpp_test;
@@ -58,7 +92,131 @@ virtual class afl_review_test extends afl_vpp_test;
     bit matched;
     env.apb.poll(REG_QUEUE_STATUS, 32'h0000_003F, 32'h0, 20000, queue_status, matched);
     afl_log::check(matched, name, $sformatf("QUEUE_STATUS 0x%08h, never idle", queue_status));
-    env.apb.read_check(REG_QUEUE_STATUS, {next_seq, 16'h0});
+    env.apb.read_check(REG_QUEUE_STATUS, {next_seq, 16'h0}, 32'hFFFF_F0FF);
+  endtask
+
+  // Model of the report queue, oldest first
+  afl_report reports[$];
+  bit reports_lost = 1'b0;
+
+  function void push_report(afl_report report);
+    if (reports.size() < REPORT_QUEUE_DEPTH) begin
+      reports.push_back(report);
+      return;
+    end
+    reports_lost = 1'b1;
+    afl_log::info(name, {report.sprint(), " dropped by the full report queue"});
+  endfunction
+
+  function void model_pop();
+    if (reports.size() > 0) void'(reports.pop_front());
+    reports_lost = 1'b0;
+  endfunction
+
+  function void clear_reports();
+    reports.delete();
+    reports_lost = 1'b0;
+  endfunction
+
+  // The job has just reported in LAST_STATUS. Its report takes LAST_CYCLES,
+  // which REPORT_CYCLES must match.
+  task last_report(afl_job job, bit [1:0] end_state, bit [7:0] code, bit slot_valid, bit [2:0] slot,
+                   output afl_report report);
+    afl_status status;
+    bit slverr;
+    report = new(job, end_state, code, slot_valid, slot);
+    read_status(status);
+    if (status.valid && status.seq == job.seq) begin
+      env.apb.read(REG_LAST_CYCLES, report.cycles, slverr);
+      report.cycles_known = 1'b1;
+    end
+  endtask
+
+  task record_report(afl_job job, bit [1:0] end_state, bit [7:0] code = ERR_NONE,
+                     bit slot_valid = 1'b0, bit [2:0] slot = 3'd0);
+    afl_report report;
+    last_report(job, end_state, code, slot_valid, slot, report);
+    push_report(report);
+  endtask
+
+  function int unsigned waiting_reports(bit [31:0] queue_status);
+    return queue_status[REG_QUEUE_STATUS_REPORTS_LSB+:REG_QUEUE_STATUS_REPORTS_WIDTH];
+  endfunction
+
+  // REPORT_* and QUEUE_STATUS.REPORTS against the model
+  task check_reports(string when, output bit [31:0] status_word, output bit [31:0] cycles);
+    afl_status status;
+    afl_report head;
+    bit [31:0] tag;
+    bit [31:0] queue_status;
+    bit lost;
+    bit slverr;
+    env.apb.read(REG_REPORT_STATUS, status_word, slverr);
+    env.apb.read(REG_REPORT_TAG, tag, slverr);
+    env.apb.read(REG_REPORT_CYCLES, cycles, slverr);
+    env.apb.read(REG_QUEUE_STATUS, queue_status, slverr);
+    status = new(status_word);
+    lost   = status_word[REG_REPORT_STATUS_LOST_LSB];
+    afl_log::check(waiting_reports(queue_status) == reports.size(), name, $sformatf(
+                   "%s: QUEUE_STATUS.REPORTS %0d, expected %0d",
+                   when,
+                   waiting_reports(
+                       queue_status
+                   ),
+                   reports.size()
+                   ));
+    afl_log::check(lost == reports_lost, name, $sformatf(
+                   "%s: REPORT_STATUS.LOST %0d, expected %0d", when, lost, reports_lost));
+    if (reports.size() == 0) begin
+      afl_log::check(!status.valid, name, $sformatf(
+                     "%s: REPORT_STATUS 0x%08h valid with no report waiting", when, status_word));
+      return;
+    end
+
+    head = reports[0];
+    if (!status.valid || status.seq != head.job.seq || status.end_state != head.end_state ||
+        status.code != head.code || status.slot_valid != head.slot_valid ||
+        (head.slot_valid && status.slot != head.slot))
+      afl_log::error(name, $sformatf(
+                     "%s: REPORT_STATUS %s (valid %0d), expected %s",
+                     when,
+                     status.sprint(),
+                     status.valid,
+                     head.sprint()
+                     ));
+    afl_log::check(
+        tag == head.job.tag, name, $sformatf(
+        "%s: REPORT_TAG 0x%08h, expected 0x%08h of %s", when, tag, head.job.tag, head.job.name));
+    if (head.cycles_known)
+      afl_log::check(cycles == head.cycles, name, $sformatf(
+                     "%s: REPORT_CYCLES %0d, LAST_CYCLES was %0d for %s",
+                     when,
+                     cycles,
+                     head.cycles,
+                     head.job.name
+                     ));
+    else if (head.end_state == END_CONFIG)
+      afl_log::check(cycles == 0, name, $sformatf(
+                     "%s: REPORT_CYCLES %0d for %s, expected 0", when, cycles, head.job.name));
+    else if (head.end_state == END_DONE)
+      afl_log::check(cycles != 0, name, $sformatf(
+                     "%s: REPORT_CYCLES 0 for %s, which ran", when, head.job.name));
+  endtask
+
+  task pop_report();
+    env.apb.write_check(REG_REPORT_POP, 32'h1);
+    model_pop();
+  endtask
+
+  // Reads and pops every waiting report, oldest first, until the queue is empty
+  task drain_reports(string when);
+    bit [31:0] status_word;
+    bit [31:0] cycles;
+    while (reports.size() > 0) begin
+      check_reports($sformatf("%s, %0d waiting", when, reports.size()), status_word, cycles);
+      pop_report();
+    end
+    check_reports({when, ", all popped"}, status_word, cycles);
   endtask
 
 endclass
@@ -331,7 +489,7 @@ endclass
 // A running job, a queued job that fails its check and a good one behind it.
 // Software reads LAST_STATUS after each interrupt. Reports must follow
 // doorbell order, and the failing job is reported only after the running one
-// has written its whole output.
+// has written its whole output. The report queue must then hold all three.
 class afl_queued_config_error_order_test extends afl_review_test;
   function new();
     super.new("queued_config_error_order");
@@ -350,6 +508,8 @@ class afl_queued_config_error_order_test extends afl_review_test;
     bit [31:0] raw;
     bit [31:0] tag;
     bit [31:0] cycles;
+    bit [31:0] last_word;
+    bit [31:0] report_word;
     bit slverr;
     bit seen;
     int index;
@@ -433,11 +593,358 @@ class afl_queued_config_error_order_test extends afl_review_test;
     afl_log::check(events[1:0] == 2'b11 && events[3:2] == 0, name, $sformatf(
                    "IRQ_RAW events 0x%02h, expected DONE and ERROR", events));
 
+    // the queue holds A, B and C in doorbell order, LAST_* equals C's report
+    clear_reports();
+    foreach (jobs[i]) begin
+      afl_report report = new(jobs[i], end_states[i], codes[i], i == 1, 3'd1);
+      push_report(report);
+    end
+    env.apb.read(REG_LAST_STATUS, last_word, slverr);
+    env.apb.read(REG_LAST_TAG, tag, slverr);
+    env.apb.read(REG_LAST_CYCLES, cycles, slverr);
+    afl_log::check(tag == jobs[2].tag, name, $sformatf(
+                   "LAST_TAG 0x%08h at the end, expected C's 0x%08h", tag, jobs[2].tag));
+    while (reports.size() > 0) begin
+      afl_job job = reports[0].job;
+      bit [31:0] report_cycles;
+      check_reports($sformatf("report of %s", job.name), report_word, report_cycles);
+      if (job == jobs[2]) begin
+        afl_log::check(((last_word ^ report_word) & 32'hFFFF_FFF7) == 0, name, $sformatf(
+                       "LAST_STATUS 0x%08h, C's REPORT_STATUS 0x%08h", last_word, report_word));
+        afl_log::check(cycles == report_cycles, name, $sformatf(
+                       "LAST_CYCLES %0d, C's REPORT_CYCLES %0d", cycles, report_cycles));
+      end
+      pop_report();
+    end
+    check_reports("after popping A, B and C", report_word, cycles);
+
     env.mem.wait_idle(10000);
     sb.expect_job(jobs[0]);
     sb.expect_job(jobs[2]);
     check_irq(0);
     sb.check("A, B and C");
+  endtask
+endclass
+
+// Ten reports without a pop, so the last two are dropped; an abort with jobs
+// queued; pops that meet a job's end on a queue with room and on a full one;
+// and a reset with reports waiting.
+class afl_report_queue_test extends afl_review_test;
+  function new();
+    super.new("report_queue");
+    watchdog_cycles = 3000000;
+  endfunction
+
+  bit [31:0] status_word;
+  bit [31:0] cycles_word;
+  int unsigned jobs_run = 0;
+
+  // A good job, or one that fails a job or a slot check
+  task run_reported(string kind);
+    afl_job job = new_job($sformatf("%s %0d", kind, jobs_run));
+    jobs_run++;
+    case (kind)
+      "done": begin
+        job.make_copy(20, 6);
+        run_job(job);
+        record_report(job, END_DONE);
+      end
+      "line shape": begin
+        job.make_copy(16, 4);
+        job.slots[0].line_shape = 3'd5;
+        run_config_error(job, ERR_LINE_SHAPE, 1'b1, 3'd0);
+        record_report(job, END_CONFIG, ERR_LINE_SHAPE, 1'b1, 3'd0);
+      end
+      "dest rect": begin
+        job.make_copy(24, 8);
+        job.make_layer(1, FMT_A8B8G8R8, 24, 8, 0, 0, 0, 0, 24, 8);
+        job.slots[1].dst_top = 6;
+        job.slots[1].dst_bottom = 2;
+        run_config_error(job, ERR_DEST_RECT, 1'b1, 3'd1);
+        record_report(job, END_CONFIG, ERR_DEST_RECT, 1'b1, 3'd1);
+      end
+      "target rect": begin
+        job.make_copy(16, 4);
+        job.set_target(12, 0, 4, 4);
+        run_config_error(job, ERR_TARGET_RECT, 1'b0, 3'd0);
+        record_report(job, END_CONFIG, ERR_TARGET_RECT, 1'b0, 3'd0);
+      end
+      default: afl_log::error(name, {"no job kind ", kind});
+    endcase
+  endtask
+
+  // A string array in a task crashes Verilator 5.052, so the kinds of the ten
+  // jobs come from a function.
+  function string ten_kind(int unsigned index);
+    case (index)
+      1, 8: return "line shape";
+      3: return "target rect";
+      5: return "dest rect";
+      default: return "done";
+    endcase
+  endfunction
+
+  task run_ten_without_pop();
+    check_reports("after reset", status_word, cycles_word);
+    for (int unsigned i = 0; i < 10; i++) begin
+      run_reported(ten_kind(i));
+      check_reports($sformatf("after %0d jobs", i + 1), status_word, cycles_word);
+    end
+
+    // only bit 0 pops
+    env.apb.write_check(REG_REPORT_POP, 32'h0);
+    check_reports("after writing 0 to REPORT_POP", status_word, cycles_word);
+    drain_reports("ten jobs");
+
+    // a pop with nothing waiting, then one report
+    env.apb.write_check(REG_REPORT_POP, 32'h1);
+    check_reports("after a pop with nothing waiting", status_word, cycles_word);
+    run_reported("done");
+    check_reports("one job after an empty pop", status_word, cycles_word);
+    drain_reports("one job after an empty pop");
+  endtask
+
+  // The aborted job is reported once, the discarded ones never
+  task abort_with_queued();
+    afl_job running = new_job("aborted");
+    afl_job queued[2];
+    running.make_copy(192, 96);
+    running.make_layer(1, FMT_A8B8G8R8, 192, 96, 0, 0, 0, 0, 192, 96);
+    running.source_over(1);
+    prepare(running);
+    foreach (queued[i]) begin
+      queued[i] = new_job($sformatf("discarded %0d", i));
+      queued[i].make_copy(32, 8);
+      prepare_discarded(queued[i]);
+    end
+    ring(running);
+    foreach (queued[i]) ring(queued[i]);
+    wait_writes(env.mem.bytes_written + 64, 200000);
+    env.apb.write_check(REG_CTRL, 32'h1);
+    check_report(running, END_ABORTED, ERR_NONE, 1'b0, 3'd0, 1'b0);
+    record_report(running, END_ABORTED);
+    wait_queue_idle();
+    env.mem.wait_idle(10000);
+    sb.expect_partial(running, 1'b0);
+    check_irq(IRQ_ABORTED);
+    sb.check("abort with two queued");
+    drain_reports("abort with two queued");
+  endtask
+
+  // Fixed memory timing, so equal jobs take equal time
+  int unsigned saved_knobs[9];
+
+  function void steady_memory();
+    saved_knobs = '{
+        env.mem.rd_latency_jitter,
+        env.mem.rvalid_hold_pct,
+        env.mem.arready_stall_pct,
+        env.mem.rd_reorder,
+        env.mem.awready_stall_pct,
+        env.mem.wready_stall_pct,
+        env.mem.b_delay_min,
+        env.mem.b_delay_max,
+        env.mem.b_reorder
+    };
+    env.mem.rd_latency_jitter = 0;
+    env.mem.rvalid_hold_pct = 0;
+    env.mem.arready_stall_pct = 0;
+    env.mem.rd_reorder = 1'b0;
+    env.mem.awready_stall_pct = 0;
+    env.mem.wready_stall_pct = 0;
+    env.mem.b_delay_min = 4;
+    env.mem.b_delay_max = 4;
+    env.mem.b_reorder = 1'b0;
+  endfunction
+
+  function void normal_memory();
+    env.mem.rd_latency_jitter = saved_knobs[0];
+    env.mem.rvalid_hold_pct = saved_knobs[1];
+    env.mem.arready_stall_pct = saved_knobs[2];
+    env.mem.rd_reorder = saved_knobs[3][0];
+    env.mem.awready_stall_pct = saved_knobs[4];
+    env.mem.wready_stall_pct = saved_knobs[5];
+    env.mem.b_delay_min = saved_knobs[6];
+    env.mem.b_delay_max = saved_knobs[7];
+    env.mem.b_reorder = saved_knobs[8][0];
+  endfunction
+
+  // Cycle counts sampled by the irq watcher
+  longint unsigned irq_seen_at;
+  bit irq_watched;
+
+  task watch_irq();
+    bit seen;
+    irq_watched = 1'b0;
+    env.wait_irq(report_timeout, seen);
+    irq_seen_at = env.cycle();
+    irq_watched = 1'b1;
+    if (!seen) afl_log::error(name, "irq never rose");
+  endtask
+
+  // Clears IRQ_RAW and returns the edges until irq is sampled low. The same
+  // delay lies between the edge that sets IRQ_RAW and pushes a report and the
+  // edge that first samples irq high.
+  task clear_irq_timed(output int unsigned delay);
+    env.apb.read_check(REG_IRQ_RAW, {27'd0, IRQ_DONE}, {27'd0, IRQ_EVENTS});
+    env.apb.write_check(REG_IRQ_RAW, 32'h1F);
+    delay = 0;
+    do begin
+      env.wait_cycles(1);
+      delay++;
+    end while (env.sys.irq !== 1'b0 && delay < 8);
+    afl_log::check(env.sys.irq === 1'b0, name, "irq still high after IRQ_RAW was cleared");
+  endtask
+
+  function afl_job race_job(string job_name);
+    afl_job job = new_job(job_name);
+    job.make_copy(20, 6);
+    return job;
+  endfunction
+
+  // A job on an idle block from doorbell to the first cycle irq is sampled high
+  task measure_job(output int unsigned duration);
+    afl_job job = race_job("timed");
+    longint unsigned rung_at;
+    int unsigned delay;
+    prepare(job);
+    ring(job);
+    rung_at = env.cycle();
+    watch_irq();
+    duration = int'(irq_seen_at - rung_at);
+    check_report(job, END_DONE);
+    record_report(job, END_DONE);
+    env.mem.wait_idle(10000);
+    sb.expect_job(job);
+    clear_irq_timed(delay);
+    sb.check(job.name);
+    afl_log::info(name, $sformatf(
+                  "doorbell to irq %0d cycles, irq follows IRQ_RAW by %0d", duration, delay));
+  endtask
+
+  // Pops so that the write's access edge falls `offset` edges from the one
+  // that samples irq high; returns the pop's edge less the push edge.
+  task pop_at_job_end(int unsigned duration, int offset, output int distance);
+    afl_job job = race_job($sformatf("race %0d", jobs_run));
+    afl_report report;
+    longint unsigned rung_at;
+    longint unsigned popped_at;
+    longint unsigned pushed_at;
+    int unsigned delay;
+    int unsigned errors_before;
+    jobs_run++;
+    prepare(job);
+    ring(job);
+    rung_at = env.cycle();
+    irq_watched = 1'b0;
+    fork
+      watch_irq();
+    join_none
+
+    // the write's setup and access phases take two edges
+    env.wait_cycles(int'(duration) + offset - 2);
+    env.apb.write_check(REG_REPORT_POP, 32'h1);
+    popped_at = env.cycle();
+    while (!irq_watched) env.wait_cycles(1);
+
+    check_report(job, END_DONE);
+    last_report(job, END_DONE, ERR_NONE, 1'b0, 3'd0, report);
+    env.mem.wait_idle(10000);
+    sb.expect_job(job);
+    clear_irq_timed(delay);
+    sb.check(job.name);
+
+    // model: a pop up to the push edge frees room for the push
+    pushed_at = irq_seen_at - delay;
+    distance  = int'(longint'(popped_at) - longint'(pushed_at));
+    if (distance <= 0) begin
+      model_pop();
+      push_report(report);
+    end else begin
+      push_report(report);
+      model_pop();
+    end
+    afl_log::info(name, $sformatf(
+                  "%s: pop at push edge %s%0d, doorbell to irq %0d cycles, irq delay %0d, %0d waiting",
+                  job.name,
+                  distance < 0 ? "-" : "+",
+                  distance < 0 ? -distance : distance,
+                  int'(irq_seen_at - rung_at),
+                  delay,
+                  reports.size()
+                  ));
+    errors_before = afl_log::error_count;
+    check_reports($sformatf("%s, pop at push edge %0d", job.name, distance), status_word,
+                  cycles_word);
+    if (afl_log::error_count != errors_before) resync_reports();
+  endtask
+
+  // After a mismatch the model no longer matches the queue: pop everything so
+  // that later steps are checked on their own.
+  task resync_reports();
+    bit [31:0] queue_status;
+    bit slverr;
+    for (int unsigned i = 0; i <= REPORT_QUEUE_DEPTH; i++) begin
+      env.apb.read(REG_QUEUE_STATUS, queue_status, slverr);
+      if (waiting_reports(queue_status) == 0) break;
+      env.apb.write_check(REG_REPORT_POP, 32'h1);
+    end
+    clear_reports();
+    afl_log::info(name, "report queue emptied to start the model again");
+  endtask
+
+  // Pops at several distances from the job's end with `fill` reports
+  // waiting. The job's length varies by a cycle or two, so each offset is
+  // corrected by the distance seen last time, and the same edge is tried
+  // three times.
+  task race(int unsigned duration, int unsigned fill);
+    int targets[10] = '{-3, -2, -1, 0, 1, 2, 0, -1, 0, 1};
+    int unsigned same_edge = 0;
+    int bias = 1;
+    int offset;
+    int distance;
+    foreach (targets[i]) begin
+      while (reports.size() < fill) run_reported("done");
+      offset = targets[i] - bias;
+      pop_at_job_end(duration, offset, distance);
+      bias = distance - offset;
+      if (distance == 0) same_edge++;
+    end
+    afl_log::check(same_edge > 0, name, $sformatf(
+                   "with %0d waiting no pop met a push on the same edge", fill));
+  endtask
+
+  task pops_meet_pushes();
+    int unsigned duration;
+    steady_memory();
+    measure_job(duration);
+    race(duration, 3);
+    race(duration, REPORT_QUEUE_DEPTH);
+    normal_memory();
+    drain_reports("after the races");
+  endtask
+
+  // Reset with the queue full and LOST set
+  task reset_with_reports();
+    while (reports.size() < REPORT_QUEUE_DEPTH) run_reported("done");
+    run_reported("line shape");
+    check_reports("before the reset", status_word, cycles_word);
+    env.rst.apply(16);
+    env.apb.read_check(REG_REPORT_STATUS, 32'h0);
+    env.apb.read_check(REG_REPORT_TAG, 32'h0);
+    env.apb.read_check(REG_REPORT_CYCLES, 32'h0);
+    env.apb.read_check(REG_QUEUE_STATUS, 32'h0);
+    clear_reports();
+    after_reset();
+    run_reported("done");
+    drain_reports("one job after the reset");
+  endtask
+
+  virtual task run();
+    run_ten_without_pop();
+    abort_with_queued();
+    pops_meet_pushes();
+    reset_with_reports();
   endtask
 endclass
 
@@ -450,16 +957,19 @@ class afl_abort_idle_test extends afl_review_test;
   task abort_nothing(string when);
     bit [31:0] status_before;
     bit [31:0] tag_before;
+    bit [31:0] queue_before;
     bit slverr;
     env.apb.read(REG_LAST_STATUS, status_before, slverr);
     env.apb.read(REG_LAST_TAG, tag_before, slverr);
+    env.apb.read(REG_QUEUE_STATUS, queue_before, slverr);
     env.apb.write_check(REG_CTRL, 32'h1);
     env.wait_cycles(50);
     env.apb.read_check(REG_IRQ_RAW, 32'h0);
     afl_log::check(env.sys.irq === 1'b0, name, {"irq after an abort ", when});
     env.apb.read_check(REG_LAST_STATUS, status_before);
     env.apb.read_check(REG_LAST_TAG, tag_before);
-    env.apb.read_check(REG_QUEUE_STATUS, {next_seq, 16'h0});
+    env.apb.read_check(REG_QUEUE_STATUS, {next_seq, 16'h0}, 32'hFFFF_F0FF);
+    env.apb.read_check(REG_QUEUE_STATUS, queue_before);
   endtask
 
   // Jobs rung and aborted before any started: discarded, none reported
@@ -467,6 +977,8 @@ class afl_abort_idle_test extends afl_review_test;
     afl_job jobs[$];
     bit [31:0] status_before;
     bit [31:0] tag_before;
+    bit [31:0] queue_before;
+    bit [31:0] queue_after;
     bit slverr;
     bit seen;
     string what = $sformatf(
@@ -474,6 +986,7 @@ class afl_abort_idle_test extends afl_review_test;
     );
     env.apb.read(REG_LAST_STATUS, status_before, slverr);
     env.apb.read(REG_LAST_TAG, tag_before, slverr);
+    env.apb.read(REG_QUEUE_STATUS, queue_before, slverr);
     for (int unsigned i = 0; i < count; i++) begin
       afl_job job = new_job($sformatf("discarded %0d of %s", i, what));
       job.make_copy(64, 32);
@@ -491,6 +1004,17 @@ class afl_abort_idle_test extends afl_review_test;
     env.mem.wait_idle(10000);
     env.apb.read_check(REG_LAST_STATUS, status_before);
     env.apb.read_check(REG_LAST_TAG, tag_before);
+    env.apb.read(REG_QUEUE_STATUS, queue_after, slverr);
+    afl_log::check(waiting_reports(queue_after) == waiting_reports(queue_before), name, $sformatf(
+                   "%s: QUEUE_STATUS.REPORTS %0d after the abort, %0d before",
+                   what,
+                   waiting_reports(
+                       queue_after
+                   ),
+                   waiting_reports(
+                       queue_before
+                   )
+                   ));
     check_irq(IRQ_ABORTED);
     sb.check(what);
   endtask

@@ -47,6 +47,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_plane_4k_straddle_test)
     `AFL_ADD_TEST(afl_queued_config_error_order_test)
     `AFL_ADD_TEST(afl_abort_idle_test)
+    `AFL_ADD_TEST(afl_report_queue_test)
 `endif
   endfunction
 
