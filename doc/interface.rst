@@ -95,16 +95,16 @@ transaction on the same channel uses.
 AXI IDs
 ~~~~~~~
 
-============================ ============================================
-``arid``                     reader
-============================ ============================================
+=============================== ==================================================================================
+``arid``                        reader
+=============================== ==================================================================================
 ``{0, entry[4:0], burst[2:0]}`` cache line fill ``entry`` of the miss tracker, burst number 0 to 7 within the line
-``{1, 0000, tag[3:0]}``      descriptor and table reads
-``{1, 0001, tag[3:0]}``      sparse mesh points
-``{1, 0010, tag[3:0]}``      TNR previous frame
-``{1, 0011, tag[3:0]}``      TNR previous alpha
-``{1, 0100, tag[3:0]}``      TNR apron
-============================ ============================================
+``{1, 0000, tag[3:0]}``         descriptor and table reads
+``{1, 0001, tag[3:0]}``         sparse mesh points
+``{1, 0010, tag[3:0]}``         TNR previous frame
+``{1, 0011, tag[3:0]}``         TNR previous alpha
+``{1, 0100, tag[3:0]}``         TNR apron
+=============================== ==================================================================================
 
 A cache line row is split into two bursts where it crosses a 4 KB boundary,
 so a line needs up to eight bursts (32Bx8: eight rows; 64Bx4: four rows of up
@@ -350,24 +350,24 @@ Pixel formats
 A format name lists components from the most significant bits of a
 little-endian word.
 
-======================= ==== ================================================================
-format                  code memory layout
-======================= ==== ================================================================
-A8B8G8R8                31   bytes R, G, B, A
-A8R8G8B8                32   bytes B, G, R, A
-B8G8R8A8                33   bytes A, R, G, B
-R8G8B8A8                34   bytes A, B, G, R
-A2R10G10B10             40   32-bit word: A [31:30], R [29:20], G [19:10], B [9:0]
-A16B16G16R16_F          121  8 bytes: R, G, B, A as FP16
-Y8 / U8V8 4:4:4, 4:2:2, 4:2:0  61, 63, 67 luma plane of bytes, chroma plane of U, V byte pairs
-Y8 / U8 / V8            69, 70, 72 three planes of bytes
-Y10 / U10V10            75, 77, 81 16-bit little-endian samples, value in bits 15:6
-Y10 / U10 / V10         83, 84, 86 16-bit samples, value in bits 9:0
-Y12 / U12V12            92, 94, 98 16-bit samples, value in bits 15:4
-Y12 / U12 / V12         100, 101, 103 16-bit samples, value in bits 11:0
-Y16 / V16U16            116, 117, 118 16-bit samples, chroma pairs V then U
-Y16 / U16 / V16         126, 128, 125 three planes of 16-bit samples (4:4:4, 4:2:2, 4:2:0)
-======================= ==== ================================================================
+=============== ============= ==========================================================================
+format          codes         memory layout
+=============== ============= ==========================================================================
+A8B8G8R8        31            bytes R, G, B, A
+A8R8G8B8        32            bytes B, G, R, A
+B8G8R8A8        33            bytes A, R, G, B
+R8G8B8A8        34            bytes A, B, G, R
+A2R10G10B10     40            32-bit word: A [31:30], R [29:20], G [19:10], B [9:0]
+A16B16G16R16_F  121           8 bytes: R, G, B, A as FP16
+Y8 / U8V8       61, 63, 67    luma plane of bytes, chroma plane of U, V byte pairs (4:4:4, 4:2:2, 4:2:0)
+Y8 / U8 / V8    69, 70, 72    three planes of bytes
+Y10 / U10V10    75, 77, 81    16-bit little-endian samples, value in bits 15:6
+Y10 / U10 / V10 83, 84, 86    16-bit samples, value in bits 9:0
+Y12 / U12V12    92, 94, 98    16-bit samples, value in bits 15:4
+Y12 / U12 / V12 100, 101, 103 16-bit samples, value in bits 11:0
+Y16 / V16U16    116, 117, 118 16-bit samples, chroma pairs V then U
+Y16 / U16 / V16 126, 128, 125 three planes of 16-bit samples (4:4:4, 4:2:2, 4:2:0)
+=============== ============= ==========================================================================
 
 Code 128 (planar 4:2:2 at 16 bits) is our own; the reference has no code for
 it. Chroma planes of 4:2:2 are half width, those of 4:2:0 half width and half
