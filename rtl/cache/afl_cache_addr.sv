@@ -130,6 +130,7 @@ module afl_cache_addr
   // Stage B
   // ---------------------------------------------------------------------------
   logic [WORD_COL_W+4:0] byte_left;
+  // Only the word column of the right edge is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WORD_COL_W+4:0] byte_right;
   /* verilator lint_on UNUSEDSIGNAL */

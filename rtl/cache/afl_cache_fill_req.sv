@@ -24,6 +24,7 @@ module afl_cache_fill_req
 
   logic head_valid;
   logic head_ready;
+  // The FIFO count and most slot fields are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(AllocDepth+1)-1:0] alloc_count;
   afl_slot_cfg_t slot_cfg;

@@ -7,6 +7,7 @@ module afl_tnr
 (
     input logic                   clk,
     input logic                   rst_n,
+    // Only the TNR enable is read until the core is built
     /* verilator lint_off UNUSEDSIGNAL */
           afl_cfg_if.unit         cfg,
     /* verilator lint_on UNUSEDSIGNAL */
