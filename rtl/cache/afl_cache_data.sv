@@ -17,6 +17,7 @@ module afl_cache_data
     input  logic           [ CACHE_SETS-1:0][CACHE_WAYS-1:0] filling,
     // Fill buffer head
     input  logic                                             fill_valid,
+    // The line slot of the word is used by the tags, not here
     /* verilator lint_off UNUSEDSIGNAL */
     input  fill_word_t                                       fill_word,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -128,6 +129,7 @@ module afl_cache_data
   logic skid_ready;
   steer_t steer_r;
   steer_t steer_a;
+  // The last stage needs only the byte steering
   /* verilator lint_off UNUSEDSIGNAL */
   steer_t steer_b;
   /* verilator lint_on UNUSEDSIGNAL */

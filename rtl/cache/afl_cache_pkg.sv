@@ -166,6 +166,7 @@ package afl_cache_pkg;
     return chroma_pair ? 2'd2 : 2'd1;
   endfunction
 
+  // Some helpers read only part of the shape code
   /* verilator lint_off UNUSEDSIGNAL */
   // Line shapes: 2^shape words by 2^(3 - shape) rows
   function automatic logic [1:0] words_log2(input afl_line_shape_e shape);

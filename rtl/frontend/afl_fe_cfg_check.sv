@@ -170,6 +170,7 @@ module afl_fe_cfg_check
   afl_slot_cfg_t slot1_q;
   afl_slot_cfg_t slot2_q;
   afl_fe_format_t fmt2_q;
+  // Later stages read only the fields their checks need
   /* verilator lint_off UNUSEDSIGNAL */
   afl_slot_cfg_t slot3_q;
   afl_fe_format_t fmt3_q;

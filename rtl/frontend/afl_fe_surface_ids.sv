@@ -10,6 +10,7 @@ module afl_fe_surface_ids
 (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
+    // Only plane addresses, pitches, pads, formats and shapes are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  afl_desc_t                                             desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -45,6 +46,7 @@ module afl_fe_surface_ids
   // Plane keys
   always_ff @(posedge clk) begin
     for (int unsigned s = 0; s < DESC_SLOTS; s++) begin
+      // Only the bytes per pixel and plane count of the format are used
       /* verilator lint_off UNUSEDSIGNAL */
       afl_fe_format_t info;
       /* verilator lint_on UNUSEDSIGNAL */

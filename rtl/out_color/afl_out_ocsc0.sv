@@ -7,6 +7,7 @@ module afl_out_ocsc0
 (
     input  logic       clk,
     input  logic       en,
+    // The stage is in bypass until its arithmetic is built
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic       enable,
     input  afl_mat34_t matrix,

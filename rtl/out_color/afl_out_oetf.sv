@@ -7,6 +7,7 @@ module afl_out_oetf
 (
     input  logic              clk,
     input  logic              en,
+    // The stage is in bypass until its arithmetic is built
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic              enable,
     input  afl_oetf_cfg_t     oetf_cfg,

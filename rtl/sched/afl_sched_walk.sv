@@ -9,6 +9,7 @@ module afl_sched_walk
 (
     input  logic       clk,
     input  logic       rst_n,
+    // The walk reads only the target and sub-frame fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  afl_desc_t  desc,
     /* verilator lint_on UNUSEDSIGNAL */
