@@ -64,8 +64,11 @@ module afl_ram_sp #(
       int unsigned banks = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
       int unsigned columns = (WIDTH + macro_width(index) - 1) / macro_width(index);
       int unsigned tiles = banks * columns;
-      int unsigned waste = tiles * macro_depth(index) * macro_width(index) - WIDTH * DEPTH
-          + tiles * TileOverheadBits;
+      int unsigned waste = tiles * macro_depth(
+          index
+      ) * macro_width(
+          index
+      ) - WIDTH * DEPTH + tiles * TileOverheadBits;
       if (index == 0 || waste < best_waste || (waste == best_waste && tiles < best_tiles)) begin
         best = index;
         best_waste = waste;

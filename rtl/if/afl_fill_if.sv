@@ -1,7 +1,7 @@
 // Line fills between the surface cache and the read DMA's miss tracker.
 // The cache takes one fill beat every cycle, so fill data has no ready.
 interface afl_fill_if (
-  input logic clk
+    input logic clk
 );
   import afl_pkg::*;
 

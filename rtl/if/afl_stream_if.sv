@@ -1,8 +1,8 @@
 // Valid/ready stream carrying one payload type
 interface afl_stream_if #(
-  parameter type T = logic
+    parameter type T = logic
 ) (
-  input logic clk
+    input logic clk
 );
   logic valid;
   logic ready;

@@ -369,32 +369,32 @@ package afl_pkg;
   } afl_wr_weight_t;
 
   typedef struct packed {
-    logic [127:0]           rsvd_f0;
-    afl_addr64_t            bitp_curve_addr;
-    afl_addr64_t            fitp_curve_addr;
-    afl_addr64_t            oetf_curve_addr;
-    logic [31:0]            rsvd_d4;
-    logic [2:0][31:0]       plane_pitch;
-    logic [2:0][63:0]       plane_addr;
-    logic [31:0]            rsvd_ac;
-    afl_wr_weight_t         weight;
-    afl_outhub_t            hub;
-    afl_rect16_t            subframe;
-    afl_clamp_t             clamp;
-    afl_mat34_t             ocsc1;
-    afl_mat34_t             ocsc0;
-    logic [15:0]            rsvd_2e;
-    logic [15:0]            random_seed;
-    logic [31:0]            oetf_fp_norm;
-    afl_oetf_cfg_t          oetf;
-    afl_color_t             background;
-    afl_alpha_fill_t        alpha;
-    logic [31:0]            rsvd_14;
-    logic [15:0]            img_height;
-    logic [15:0]            img_width;
-    afl_rect16_t            target;
-    afl_fmt_t               fmt;
-    afl_out_ctrl_t          ctrl;
+    logic [127:0]     rsvd_f0;
+    afl_addr64_t      bitp_curve_addr;
+    afl_addr64_t      fitp_curve_addr;
+    afl_addr64_t      oetf_curve_addr;
+    logic [31:0]      rsvd_d4;
+    logic [2:0][31:0] plane_pitch;
+    logic [2:0][63:0] plane_addr;
+    logic [31:0]      rsvd_ac;
+    afl_wr_weight_t   weight;
+    afl_outhub_t      hub;
+    afl_rect16_t      subframe;
+    afl_clamp_t       clamp;
+    afl_mat34_t       ocsc1;
+    afl_mat34_t       ocsc0;
+    logic [15:0]      rsvd_2e;
+    logic [15:0]      random_seed;
+    logic [31:0]      oetf_fp_norm;
+    afl_oetf_cfg_t    oetf;
+    afl_color_t       background;
+    afl_alpha_fill_t  alpha;
+    logic [31:0]      rsvd_14;
+    logic [15:0]      img_height;
+    logic [15:0]      img_width;
+    afl_rect16_t      target;
+    afl_fmt_t         fmt;
+    afl_out_ctrl_t    ctrl;
   } afl_out_cfg_t;
 
   // TNR, 384 bytes at 0x180
@@ -461,30 +461,30 @@ package afl_pkg;
   } afl_tnr_range_shift_t;
 
   typedef struct packed {
-    logic [63:0][7:0]   range_chroma;
-    logic [63:0][7:0]   range_luma;
-    logic [479:0]       rsvd_c4;
-    logic [31:0]        apron_pitch;
-    afl_addr64_t        apron_addr;
-    logic [31:0]        rsvd_b4;
-    logic [31:0]        alpha_pitch;
-    afl_addr64_t        prev_alpha_addr;
-    afl_addr64_t        alpha_addr;
-    logic [31:0]        rsvd_9c;
-    logic [2:0][31:0]   prev_pitch;
-    logic [2:0][63:0]   prev_addr;
-    logic [31:0]        rsvd_74;
-    logic [2:0][31:0]   plane_pitch;
-    logic [2:0][63:0]   plane_addr;
-    logic [79:0]        rsvd_46;
-    logic [8:0][15:0]   alpha_lut;
-    logic [11:0][7:0]   domain_coeff;
+    logic [63:0][7:0]     range_chroma;
+    logic [63:0][7:0]     range_luma;
+    logic [479:0]         rsvd_c4;
+    logic [31:0]          apron_pitch;
+    afl_addr64_t          apron_addr;
+    logic [31:0]          rsvd_b4;
+    logic [31:0]          alpha_pitch;
+    afl_addr64_t          prev_alpha_addr;
+    afl_addr64_t          alpha_addr;
+    logic [31:0]          rsvd_9c;
+    logic [2:0][31:0]     prev_pitch;
+    logic [2:0][63:0]     prev_addr;
+    logic [31:0]          rsvd_74;
+    logic [2:0][31:0]     plane_pitch;
+    logic [2:0][63:0]     plane_addr;
+    logic [79:0]          rsvd_46;
+    logic [8:0][15:0]     alpha_lut;
+    logic [11:0][7:0]     domain_coeff;
     afl_tnr_range_shift_t range_shift;
-    afl_tnr_beta_t      beta;
-    afl_tnr_alpha_t     alpha;
-    afl_tnr_sad_t       sad;
-    afl_tnr_out_t       out;
-    afl_tnr_ctrl_t      ctrl;
+    afl_tnr_beta_t        beta;
+    afl_tnr_alpha_t       alpha;
+    afl_tnr_sad_t         sad;
+    afl_tnr_out_t         out;
+    afl_tnr_ctrl_t        ctrl;
   } afl_tnr_cfg_t;
 
   // Filter, 256 bytes at 0x300
@@ -499,11 +499,11 @@ package afl_pkg;
   } afl_conv_cfg_t;
 
   typedef struct packed {
-    logic [735:0]     rsvd_a4;
-    logic [5:0][15:0] conv_coeff;
+    logic [735:0]      rsvd_a4;
+    logic [5:0][15:0]  conv_coeff;
     logic [67:0][15:0] ldc_coeff;
-    afl_conv_cfg_t    conv;
-    logic [31:0]      rsvd_00;
+    afl_conv_cfg_t     conv;
+    logic [31:0]       rsvd_00;
   } afl_filter_cfg_t;
 
   // Slot, 576 bytes at 0x400 + 0x240 x slot
@@ -569,10 +569,10 @@ package afl_pkg;
   } afl_mesh_space_t;
 
   typedef struct packed {
-    logic [3:0]                 rsvd_28;
-    logic [1:0]                 ver_region_num;
-    logic [1:0]                 hor_region_num;
-    afl_mesh_space_t [3:0]      space;
+    logic [3:0]            rsvd_28;
+    logic [1:0]            ver_region_num;
+    logic [1:0]            hor_region_num;
+    afl_mesh_space_t [3:0] space;
   } afl_mesh_cfg_t;
 
   typedef struct packed {
@@ -660,47 +660,47 @@ package afl_pkg;
   } afl_ldc_cfg_t;
 
   typedef struct packed {
-    logic [191:0]       rsvd_228;
-    logic [31:0]        fitp_fp_norm;
-    afl_ldc_cfg_t       ldc;
-    logic [19:0][15:0]  cups_coeff;
-    afl_mat34_t         bitp_csc1;
-    afl_mat34_t         bitp_csc0;
-    afl_mat34_t         fitp_csc1;
-    afl_mat34_t         fitp_csc0;
-    afl_mat34_t         fmt_mat;
-    afl_addr64_t        mesh_addr;
-    afl_addr64_t        scaler_coeff_addr;
-    afl_addr64_t        tone_curve_addr;
-    afl_addr64_t        eotf_curve_addr;
-    logic [31:0]        rsvd_cc;
-    logic [2:0][31:0]   plane_pitch;
-    logic [2:0][63:0]   plane_addr;
-    logic [31:0]        rsvd_a4;
-    logic [8:0][31:0]   persp;
-    afl_blend_cfg_t     blend;
-    afl_tm_cfg_t        tm;
-    afl_bitp_cfg_t      bitp;
-    afl_fitp_cfg_t      fitp;
-    afl_eotf_cfg_t      eotf;
-    afl_mesh_cfg_t      mesh;
-    logic [31:0]        step_y;
-    logic [31:0]        step_x;
-    afl_strength_t      strength;
-    afl_sclr_cfg_t      sclr;
-    logic [15:0]        chroma_hpad;
-    logic [15:0]        chroma_wpad;
-    logic [15:0]        luma_hpad;
-    logic [15:0]        luma_wpad;
-    logic [15:0]        img_height;
-    logic [15:0]        img_width;
-    afl_rect16_t        dst_rect;
-    afl_rect_u14p16_t   src_rect;
-    logic [31:0]        rsvd_0c;
-    afl_slot_fmt_t      fmt;
-    logic [23:0]        rsvd_05;
-    logic [7:0]         clear_rect_mask;
-    afl_slot_ctrl_t     ctrl;
+    logic [191:0]      rsvd_228;
+    logic [31:0]       fitp_fp_norm;
+    afl_ldc_cfg_t      ldc;
+    logic [19:0][15:0] cups_coeff;
+    afl_mat34_t        bitp_csc1;
+    afl_mat34_t        bitp_csc0;
+    afl_mat34_t        fitp_csc1;
+    afl_mat34_t        fitp_csc0;
+    afl_mat34_t        fmt_mat;
+    afl_addr64_t       mesh_addr;
+    afl_addr64_t       scaler_coeff_addr;
+    afl_addr64_t       tone_curve_addr;
+    afl_addr64_t       eotf_curve_addr;
+    logic [31:0]       rsvd_cc;
+    logic [2:0][31:0]  plane_pitch;
+    logic [2:0][63:0]  plane_addr;
+    logic [31:0]       rsvd_a4;
+    logic [8:0][31:0]  persp;
+    afl_blend_cfg_t    blend;
+    afl_tm_cfg_t       tm;
+    afl_bitp_cfg_t     bitp;
+    afl_fitp_cfg_t     fitp;
+    afl_eotf_cfg_t     eotf;
+    afl_mesh_cfg_t     mesh;
+    logic [31:0]       step_y;
+    logic [31:0]       step_x;
+    afl_strength_t     strength;
+    afl_sclr_cfg_t     sclr;
+    logic [15:0]       chroma_hpad;
+    logic [15:0]       chroma_wpad;
+    logic [15:0]       luma_hpad;
+    logic [15:0]       luma_wpad;
+    logic [15:0]       img_height;
+    logic [15:0]       img_width;
+    afl_rect16_t       dst_rect;
+    afl_rect_u14p16_t  src_rect;
+    logic [31:0]       rsvd_0c;
+    afl_slot_fmt_t     fmt;
+    logic [23:0]       rsvd_05;
+    logic [7:0]        clear_rect_mask;
+    afl_slot_ctrl_t    ctrl;
   } afl_slot_cfg_t;
 
   localparam int unsigned DESC_BYTES = 'h1600;
@@ -744,28 +744,28 @@ package afl_pkg;
 
   // One tile pass, from the tile scheduler
   typedef struct packed {
-    afl_coord_t      tile_x;       // tile origin, composition coordinates
-    afl_coord_t      tile_y;
-    afl_box_t        tile_box;     // tile clipped to target and sub-frame
-    afl_box_t        pass_box;     // tile_box clipped to the slot's destination
+    afl_coord_t        tile_x;      // tile origin, composition coordinates
+    afl_coord_t        tile_y;
+    afl_box_t          tile_box;    // tile clipped to target and sub-frame
+    afl_box_t          pass_box;    // tile_box clipped to the slot's destination
     logic [SLOT_W-1:0] slot;
-    logic            background;   // no slot, tile drains as background
-    logic            first;        // first pass of the tile
-    logic            last;         // last pass of the tile
-    logic            job_last;     // last pass of the job
+    logic              background;  // no slot, tile drains as background
+    logic              first;       // first pass of the tile
+    logic              last;        // last pass of the tile
+    logic              job_last;    // last pass of the job
   } afl_pass_t;
 
   // Destination quad of PPC pixels, carried to the blender
   typedef struct packed {
-    afl_coord_t        x;          // composition x of lane 0, multiple of PPC
+    afl_coord_t        x;           // composition x of lane 0, multiple of PPC
     afl_coord_t        y;
-    logic [PPC-1:0]    lanes;      // pixels to blend
-    logic [PPC-1:0]    fill;       // lanes outside the source, use override color
+    logic [PPC-1:0]    lanes;       // pixels to blend
+    logic [PPC-1:0]    fill;        // lanes outside the source, use override color
     logic [SLOT_W-1:0] slot;
-    logic              pass_end;   // last item of the pass
-    logic              tile_first; // item belongs to the tile's first pass
-    logic              tile_last;  // item belongs to the tile's last pass
-    logic              job_last;   // item belongs to the job's last pass
+    logic              pass_end;    // last item of the pass
+    logic              tile_first;  // item belongs to the tile's first pass
+    logic              tile_last;   // item belongs to the tile's last pass
+    logic              job_last;    // item belongs to the job's last pass
     logic              background;
     afl_coord_t        tile_x;
     afl_coord_t        tile_y;
@@ -774,12 +774,12 @@ package afl_pkg;
 
   // Footprint request: an 8x5 window of one plane, clamped to the box
   typedef struct packed {
-    logic               nofetch;   // record only, no lookup and no data
-    logic [SLOT_W-1:0]  slot;
+    logic nofetch;  // record only, no lookup and no data
+    logic [SLOT_W-1:0] slot;
     logic [PLANE_W-1:0] plane;
-    logic signed [COORD_W:0] x;    // window left column
-    logic signed [COORD_W:0] y;    // window top row
-    afl_box_t           clamp;     // columns and rows outside are replaced by the nearest inside
+    logic signed [COORD_W:0] x;  // window left column
+    logic signed [COORD_W:0] y;  // window top row
+    afl_box_t clamp;  // columns and rows outside are replaced by the nearest inside
     logic [FP_REC_W-1:0] rec;
   } afl_fp_req_t;
 
@@ -797,7 +797,7 @@ package afl_pkg;
   typedef logic [3:0][COMP_W-1:0] afl_pixel_t;
 
   typedef struct packed {
-    afl_pixel_t [FP_PIXELS-1:0] pixel;  // row major, 8 columns
+    afl_pixel_t [FP_PIXELS-1:0] pixel;    // row major, 8 columns
     logic                       nofetch;
     logic [SLOT_W-1:0]          slot;
     logic [PLANE_W-1:0]         plane;
@@ -812,17 +812,17 @@ package afl_pkg;
 
   // Drained pixel: FP16 RGBA and the fill alpha
   typedef struct packed {
-    logic [FP16_W-1:0]    fill_alpha;
-    afl_pixel_t           color;
+    logic [FP16_W-1:0] fill_alpha;
+    afl_pixel_t        color;
   } afl_drain_pixel_t;
 
   typedef struct packed {
-    afl_coord_t        x;           // composition coordinates of lane 0
-    afl_coord_t        y;
-    logic              column;      // lanes run down a column (output transpose)
-    logic [PPC-1:0]    lanes;
-    logic              tile_end;    // last quad of the tile
-    logic              job_last;    // last quad of the job's last tile
+    afl_coord_t     x;         // composition coordinates of lane 0
+    afl_coord_t     y;
+    logic           column;    // lanes run down a column (output transpose)
+    logic [PPC-1:0] lanes;
+    logic           tile_end;  // last quad of the tile
+    logic           job_last;  // last quad of the job's last tile
   } afl_drain_pos_t;
 
   typedef struct packed {
@@ -846,23 +846,23 @@ package afl_pkg;
 
   // Cache line fill request to the read DMA
   typedef struct packed {
-    logic [ADDR_W-1:0] addr;        // first byte of the line's first row, 32-byte aligned
-    logic [31:0]       pitch;       // bytes between line rows
-    afl_line_shape_e   shape;
-    logic [3:0]        words;       // 32-byte words per row to fetch, 1 to 8 (clipped)
-    logic [3:0]        rows;        // rows to fetch, 1 to 8 (clipped)
-    logic [3:0]        set;
+    logic [ADDR_W-1:0]             addr;   // first byte of the line's first row, 32-byte aligned
+    logic [31:0]                   pitch;  // bytes between line rows
+    afl_line_shape_e               shape;
+    logic [3:0]                    words;  // 32-byte words per row to fetch, 1 to 8 (clipped)
+    logic [3:0]                    rows;   // rows to fetch, 1 to 8 (clipped)
+    logic [3:0]                    set;
     logic [$clog2(CACHE_WAYS)-1:0] way;
   } afl_fill_req_t;
 
   typedef struct packed {
-    logic [AXI_DW-1:0]             data;
-    logic [3:0]                    set;
+    logic [AXI_DW-1:0] data;
+    logic [3:0] set;
     logic [$clog2(CACHE_WAYS)-1:0] way;
-    logic [2:0]                    word;      // word index within the line, row x words per row + column
-    logic                          half;      // upper 16 bytes of the word (128-bit bus only)
-    logic                          line_done; // last beat of the line
-    logic                          err;
+    logic [2:0] word;  // word index within the line, row x words per row + column
+    logic half;  // upper 16 bytes of the word (128-bit bus only)
+    logic line_done;  // last beat of the line
+    logic err;
   } afl_fill_data_t;
 
 endpackage

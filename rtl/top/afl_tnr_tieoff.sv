@@ -1,12 +1,12 @@
 // Idle TNR ports for the build without TNR
 module afl_tnr_tieoff (
-  afl_stream_if.sink       tap_in,
-  afl_rd_client_if.client  prev_rd,
-  afl_rd_client_if.client  alpha_rd,
-  afl_rd_client_if.client  apron_rd,
-  afl_wr_client_if.client  tnr_wr,
-  afl_wr_client_if.client  alpha_wr,
-  afl_status_if.tnr        status
+    afl_stream_if.sink      tap_in,
+    afl_rd_client_if.client prev_rd,
+    afl_rd_client_if.client alpha_rd,
+    afl_rd_client_if.client apron_rd,
+    afl_wr_client_if.client tnr_wr,
+    afl_wr_client_if.client alpha_wr,
+    afl_status_if.tnr       status
 );
   import afl_pkg::*;
 
