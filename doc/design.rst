@@ -117,8 +117,11 @@ columns and rows and produces up to ten line lookups with their sets.
 then allocates at most one miss per clock, preferring a free way and else an
 unreferenced, settled one; a line with references or a fill in flight is
 never replaced. Reference counts rise at lookup and fall when the data stage
-issues the read. ``afl_cache_ways`` assigns ways to shapes at job start, one
-per shape in use and the rest in proportion to streams.
+issues the read. A request for a line whose fill is still in flight finds its
+tag and simply waits for it, so misses merge here and the read DMA's miss
+tracker only ever sees distinct lines. ``afl_cache_ways`` assigns ways to
+shapes at job start, one per shape in use and the rest in proportion to
+streams.
 
 The request then waits in the 256-entry latency FIFO
 (``afl_cache_latency_fifo``, RAM-backed) while its fills are in flight.

@@ -44,6 +44,11 @@ Not built yet
   latency; table writes for them are ignored), output clamps
   (``OutGClampEn``) and stochastic rounding (mode 3 truncates).
 * TNR processing (the unit has its final ports and moves no data).
+* The wider clamp range of the reference's ``PxlgOutputClampMode`` and
+  ``CupsOutputClampMode`` 0 ([-1.5, 2.5)): components between unpack and input
+  color are 16-bit codes, so both modes clamp to [0, 1] today.
+* FP16 sources take only 1-tap filters and no YUV stage (a configuration
+  error otherwise); filtering FP16 would need a wider component path.
 * Coverage, formal proofs, synthesis and place and route targets.
 
 Weaknesses found by reasoning or review
