@@ -1,11 +1,13 @@
 // One-read one-write RAM wrapper, read latency one clock
 //
 // Arrays of up to 4,096 bits are flops. Larger arrays are tiled from the
-// ASAP7 register-file macros, choosing the one with the fewest wasted bits plus a per-instance overhead
-// (ties go to the one needing fewer instances). Every size can be tiled from
-// the register files, so there is no flop fallback above 4,096 bits. A read
-// of the address written in the same cycle returns undefined data.
-module afl_ram_1r1w #(
+// ASAP7 register-file macros chosen by afl_ram_pkg::pick_macro. Every size
+// can be tiled from the register files, so there is no flop fallback above
+// 4,096 bits. A read of the address written in the same cycle returns
+// undefined data.
+module afl_ram_1r1w
+  import afl_ram_pkg::*;
+#(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64
 ) (
@@ -18,51 +20,7 @@ module afl_ram_1r1w #(
     output logic [        WIDTH-1:0] rd_data
 );
 
-  localparam int unsigned FlopLimitBits = 4096;
-  // Each macro instance costs about this many bits of area in periphery, so
-  // a tiling of many small macros loses to a few larger ones.
-  localparam int unsigned TileOverheadBits = 2048;
-  localparam int unsigned MacroCount = 3;
-
-  // Macro table (depth x width)
-  function automatic int unsigned macro_depth(input int unsigned index);
-    case (index)
-      0: return 32;
-      1: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(input int unsigned index);
-    case (index)
-      0: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned pick_macro();
-    int unsigned best_waste = 0;
-    int unsigned best_tiles = 0;
-    int unsigned best = 0;
-    for (int unsigned index = 0; index < MacroCount; index++) begin
-      int unsigned banks = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
-      int unsigned columns = (WIDTH + macro_width(index) - 1) / macro_width(index);
-      int unsigned tiles = banks * columns;
-      int unsigned waste = tiles * macro_depth(
-          index
-      ) * macro_width(
-          index
-      ) - WIDTH * DEPTH + tiles * TileOverheadBits;
-      if (index == 0 || waste < best_waste || (waste == best_waste && tiles < best_tiles)) begin
-        best = index;
-        best_waste = waste;
-        best_tiles = tiles;
-      end
-    end
-    return best;
-  endfunction
-
-  if (WIDTH * DEPTH <= FlopLimitBits) begin : g_flop
+  if (WIDTH * DEPTH <= FLOP_LIMIT_BITS) begin : g_flop
 
     logic [WIDTH-1:0] mem[DEPTH];
 
@@ -77,9 +35,9 @@ module afl_ram_1r1w #(
 
   end else begin : g_macro
 
-    localparam int unsigned Macro = pick_macro();
-    localparam int unsigned MacroDepth = macro_depth(Macro);
-    localparam int unsigned MacroWidth = macro_width(Macro);
+    localparam int unsigned Macro = pick_macro(MACRO_REGFILE, WIDTH, DEPTH);
+    localparam int unsigned MacroDepth = macro_depth(MACRO_REGFILE, Macro);
+    localparam int unsigned MacroWidth = macro_width(MACRO_REGFILE, Macro);
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
     localparam int unsigned Banks = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;

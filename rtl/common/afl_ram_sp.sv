@@ -1,10 +1,12 @@
 // Single-port RAM wrapper, read latency one clock
 //
 // Arrays of up to 4,096 bits are flops. Larger arrays are tiled from the
-// ASAP7 single-port macros, choosing the macro with the fewest wasted bits plus a per-instance overhead
-// (ties go to the one needing fewer instances). The macro's output register
-// is the read register, so the wrapper adds no latency of its own.
-module afl_ram_sp #(
+// ASAP7 single-port macros chosen by afl_ram_pkg::pick_macro. The macro's
+// output register is the read register, so the wrapper adds no latency of
+// its own.
+module afl_ram_sp
+  import afl_ram_pkg::*;
+#(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64
 ) (
@@ -16,69 +18,7 @@ module afl_ram_sp #(
     output logic [        WIDTH-1:0] rdata
 );
 
-  localparam int unsigned FlopLimitBits = 4096;
-  // Each macro instance costs about this many bits of area in periphery, so
-  // a tiling of many small macros loses to a few larger ones.
-  localparam int unsigned TileOverheadBits = 2048;
-  localparam int unsigned MacroCount = 15;
-
-  // Macro table (depth x width)
-  function automatic int unsigned macro_depth(input int unsigned index);
-    case (index)
-      0, 1, 2, 3: return 64;
-      4: return 128;
-      5, 6, 7: return 256;
-      8: return 2048;
-      9: return 32;
-      10, 11: return 64;
-      12, 13: return 256;
-      default: return 512;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(input int unsigned index);
-    case (index)
-      0: return 21;
-      1: return 25;
-      2: return 28;
-      3: return 256;
-      4: return 64;
-      5: return 32;
-      6: return 34;
-      7: return 256;
-      8: return 39;
-      9: return 46;
-      10: return 20;
-      11: return 22;
-      12: return 64;
-      13: return 128;
-      default: return 8;
-    endcase
-  endfunction
-
-  function automatic int unsigned pick_macro();
-    int unsigned best_waste = 0;
-    int unsigned best_tiles = 0;
-    int unsigned best = 0;
-    for (int unsigned index = 0; index < MacroCount; index++) begin
-      int unsigned banks = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
-      int unsigned columns = (WIDTH + macro_width(index) - 1) / macro_width(index);
-      int unsigned tiles = banks * columns;
-      int unsigned waste = tiles * macro_depth(
-          index
-      ) * macro_width(
-          index
-      ) - WIDTH * DEPTH + tiles * TileOverheadBits;
-      if (index == 0 || waste < best_waste || (waste == best_waste && tiles < best_tiles)) begin
-        best = index;
-        best_waste = waste;
-        best_tiles = tiles;
-      end
-    end
-    return best;
-  endfunction
-
-  if (WIDTH * DEPTH <= FlopLimitBits) begin : g_flop
+  if (WIDTH * DEPTH <= FLOP_LIMIT_BITS) begin : g_flop
 
     logic [WIDTH-1:0] mem[DEPTH];
 
@@ -96,9 +36,9 @@ module afl_ram_sp #(
 
   end else begin : g_macro
 
-    localparam int unsigned Macro = pick_macro();
-    localparam int unsigned MacroDepth = macro_depth(Macro);
-    localparam int unsigned MacroWidth = macro_width(Macro);
+    localparam int unsigned Macro = pick_macro(MACRO_SINGLE_PORT, WIDTH, DEPTH);
+    localparam int unsigned MacroDepth = macro_depth(MACRO_SINGLE_PORT, Macro);
+    localparam int unsigned MacroWidth = macro_width(MACRO_SINGLE_PORT, Macro);
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
     localparam int unsigned Banks = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;

@@ -22,6 +22,7 @@ rtl/pkg/afl_pkg.sv
 rtl/if/afl_cfg_if.sv
 rtl/if/afl_stream_if.sv
 rtl/if/afl_fill_if.sv
+rtl/common/afl_ram_pkg.sv
 rtl/common/afl_ram_sp.sv
 rtl/common/afl_ram_1r1w.sv
 rtl/common/afl_fifo.sv

@@ -18,6 +18,7 @@ rtl/common/macros/fakeram_512x8.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/afl_ram_pkg.sv
 rtl/common/afl_ram_sp.sv
 rtl/common/afl_ram_1r1w.sv
 rtl/common/afl_fifo.sv

@@ -8,6 +8,7 @@ rtl/common/macros/afl_macro_1r1w_model.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/afl_ram_pkg.sv
 rtl/common/afl_ram_1r1w.sv
 rtl/common/afl_fifo.sv
 rtl/frontend/afl_fe_pkg.sv
