@@ -45,7 +45,8 @@ module afl_in_color (
   afl_pixel_t [Stages:0][PPC-1:0] stage_pixel;
 
   // Input: the slot's stage enables
-  afl_quad_pix_t in_item;
+  afl_src_quad_t in_item;
+  afl_pixel_t [PPC-1:0] in_pixel;
   // Only the stage enables are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   afl_slot_ctrl_t in_ctrl;
@@ -68,6 +69,9 @@ module afl_in_color (
     in_side.enable[STAGE_INVERSE_PQ] = in_ctrl.bitp_lut_en;
     in_side.enable[STAGE_TO_RGB] = in_ctrl.bitp_csc1_en;
     in_side.fp16_source = cfg.cfg.slot[in_item.quad.slot].fmt.pixel_format == FMT_FP16_RGBA;
+    for (int lane = 0; lane < PPC; lane++) begin
+      in_pixel[lane] = src_pixel_narrow(in_item.pixel[lane], in_side.fp16_source);
+    end
   end
 
   afl_in_color_delay #(
@@ -78,7 +82,7 @@ module afl_in_color (
       .rst_n    (rst_n),
       .en       (advance),
       .in_valid (quad_in.valid),
-      .in_data  ({in_side, in_item.pixel}),
+      .in_data  ({in_side, in_pixel}),
       .out_valid(stage_valid[0]),
       .out_data ({stage_side[0], stage_pixel[0]})
   );

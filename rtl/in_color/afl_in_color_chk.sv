@@ -4,7 +4,7 @@ module afl_in_color_chk (
     input logic                    rst_n,
     input logic                    quad_in_valid,
     input logic                    quad_in_ready,
-    input afl_pkg::afl_quad_pix_t  quad_in_data,
+    input afl_pkg::afl_src_quad_t  quad_in_data,
     input logic                    quad_out_valid,
     input logic                    quad_out_ready,
     input afl_pkg::afl_quad_pix_t  quad_out_data,

@@ -796,12 +796,18 @@ package afl_pkg;
   // 0 R, Cr (V), 1 G, Y, 2 B, Cb (U), 3 A
   typedef logic [3:0][COMP_W-1:0] afl_pixel_t;
 
+  // Source components from unpack to input color: a signed code (65535 means
+  // 1.0) for fixed-point formats, the FP16 pattern in bits 15:0 for FP16
+  localparam int unsigned SRC_COMP_W = 20;
+  typedef logic [SRC_COMP_W-1:0] afl_comp_t;
+  typedef afl_comp_t [3:0] afl_src_pixel_t;
+
   typedef struct packed {
-    afl_pixel_t [FP_PIXELS-1:0] pixel;    // row major, 8 columns
-    logic                       nofetch;
-    logic [SLOT_W-1:0]          slot;
-    logic [PLANE_W-1:0]         plane;
-    logic [FP_REC_W-1:0]        rec;
+    afl_src_pixel_t [FP_PIXELS-1:0] pixel;    // row major, 8 columns
+    logic                           nofetch;
+    logic [SLOT_W-1:0]              slot;
+    logic [PLANE_W-1:0]             plane;
+    logic [FP_REC_W-1:0]            rec;
   } afl_fp_comp_t;
 
   // A quad of pixels with its destination record
@@ -809,6 +815,34 @@ package afl_pkg;
     afl_pixel_t [PPC-1:0] pixel;
     afl_quad_t            quad;
   } afl_quad_pix_t;
+
+  // A quad of source components, resampler to input color
+  typedef struct packed {
+    afl_src_pixel_t [PPC-1:0] pixel;
+    afl_quad_t                quad;
+  } afl_src_quad_t;
+
+  // 16-bit component to source component
+  function automatic afl_src_pixel_t src_pixel_widen(input afl_pixel_t pixel);
+    afl_src_pixel_t wide;
+    for (int comp = 0; comp < 4; comp++) begin
+      wide[comp] = {{(SRC_COMP_W - COMP_W) {1'b0}}, pixel[comp]};
+    end
+    return wide;
+  endfunction
+
+  // Source component to 16 bits: codes saturate to [0, 65535], FP16 keeps its pattern
+  function automatic afl_pixel_t src_pixel_narrow(input afl_src_pixel_t wide, input logic fp16);
+    afl_pixel_t pixel;
+    for (int comp = 0; comp < 4; comp++) begin
+      if (fp16 || wide[comp][SRC_COMP_W-1:COMP_W] == '0) begin
+        pixel[comp] = wide[comp][COMP_W-1:0];
+      end else begin
+        pixel[comp] = wide[comp][SRC_COMP_W-1] ? '0 : '1;
+      end
+    end
+    return pixel;
+  endfunction
 
   // Drained pixel: FP16 RGBA and the fill alpha
   typedef struct packed {

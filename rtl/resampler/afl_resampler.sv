@@ -20,7 +20,7 @@ module afl_resampler
   afl_fp_comp_t comp_in_data;
   logic quad_out_valid;
   logic quad_out_ready;
-  afl_quad_pix_t quad_out_data;
+  afl_src_quad_t quad_out_data;
 
   assign comp_in_valid  = comp_in.valid;
   assign comp_in_data   = comp_in.data;
@@ -80,6 +80,17 @@ module afl_resampler
   /* verilator lint_on UNUSEDSIGNAL */
   afl_pixel_t [PPC-1:0] pixel_b;
 
+  // The filters take the low 16 bits, which unpack fills today
+  afl_pixel_t [FP_PIXELS-1:0] item_pixel;
+
+  always_comb begin
+    for (int index = 0; index < FP_PIXELS; index++) begin
+      for (int comp = 0; comp < 4; comp++) begin
+        item_pixel[index][comp] = item.pixel[index][comp][COMP_W-1:0];
+      end
+    end
+  end
+
   afl_rsmp_hfilt u_hfilt (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -87,7 +98,7 @@ module afl_resampler
       .in_valid   (item_valid),
       .in_nofetch (item.nofetch),
       .in_rec     (item_rec),
-      .in_pixel   (item.pixel),
+      .in_pixel   (item_pixel),
       .out_valid  (valid_b),
       .out_nofetch(nofetch_b),
       .out_rec    (rec_b),
@@ -177,15 +188,24 @@ module afl_resampler
 
   assign enable = !quad_valid || quad_ready;
 
+  afl_src_quad_t quad_wide;
+
+  always_comb begin
+    quad_wide.quad = quad.quad;
+    for (int lane = 0; lane < PPC; lane++) begin
+      quad_wide.pixel[lane] = src_pixel_widen(quad.pixel[lane]);
+    end
+  end
+
   // Quad output
   afl_skid #(
-      .WIDTH($bits(afl_quad_pix_t))
+      .WIDTH($bits(afl_src_quad_t))
   ) u_out_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (quad_valid),
       .in_ready (quad_ready),
-      .in_data  (quad),
+      .in_data  (quad_wide),
       .out_valid(quad_out_valid),
       .out_ready(quad_out_ready),
       .out_data (quad_out_data)

@@ -10,7 +10,7 @@ module afl_resampler_chk
     input afl_fp_comp_t  in_data,
     input logic          out_valid,
     input logic          out_ready,
-    input afl_quad_pix_t out_data
+    input afl_src_quad_t out_data
 );
 
   localparam int unsigned Depth = 16;

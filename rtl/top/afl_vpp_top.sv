@@ -100,7 +100,7 @@ module afl_vpp_top
   afl_stream_if #(.T(afl_fp_req_t)) fp_req_stream (.clk(clk));
   afl_stream_if #(.T(afl_fp_data_t)) fp_data_stream (.clk(clk));
   afl_stream_if #(.T(afl_fp_comp_t)) fp_comp_stream (.clk(clk));
-  afl_stream_if #(.T(afl_quad_pix_t)) scaled_stream (.clk(clk));
+  afl_stream_if #(.T(afl_src_quad_t)) scaled_stream (.clk(clk));
   afl_stream_if #(.T(afl_quad_pix_t)) color_stream (.clk(clk));
   afl_stream_if #(.T(afl_drain_t)) drain_stream (.clk(clk));
   afl_stream_if #(.T(afl_tnr_tap_t)) tnr_tap_stream (.clk(clk));

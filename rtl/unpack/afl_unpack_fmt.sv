@@ -197,7 +197,9 @@ module afl_unpack_fmt
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      out.pixel <= pixel;
+      for (int index = 0; index < FP_PIXELS; index++) begin
+        out.pixel[index] <= src_pixel_widen(pixel[index]);
+      end
       out.nofetch <= in.nofetch;
       out.slot <= in.slot;
       out.plane <= in.plane;

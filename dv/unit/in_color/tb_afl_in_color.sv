@@ -12,7 +12,7 @@ module tb_afl_in_color;
   afl_cfg_if cfg (.clk(clk));
   afl_status_if status (.clk(clk));
   afl_tbl_wr_if tbl (.clk(clk));
-  afl_stream_if #(.T(afl_quad_pix_t)) quad_in (.clk(clk));
+  afl_stream_if #(.T(afl_src_quad_t)) quad_in (.clk(clk));
   afl_stream_if #(.T(afl_quad_pix_t)) quad_out (.clk(clk));
 
   afl_in_color u_dut (
@@ -107,6 +107,7 @@ module tb_afl_in_color;
 
     for (int n = 0; n < Quads; n++) begin
       afl_quad_pix_t item;
+      afl_src_quad_t wide;
       if (n == Quads / 2) begin
         ready_percent = 60;
       end
@@ -122,9 +123,13 @@ module tb_afl_in_color;
           end
         end
       end
+      wide.quad = item.quad;
+      for (int i = 0; i < PPC; i++) begin
+        wide.pixel[i] = src_pixel_widen(item.pixel[i]);
+      end
       @(negedge clk);
       quad_in.valid = $urandom_range(0, 9) != 0;
-      quad_in.data  = item;
+      quad_in.data  = wide;
       while (!quad_in.valid) begin
         @(negedge clk);
         quad_in.valid = $urandom_range(0, 9) != 0;

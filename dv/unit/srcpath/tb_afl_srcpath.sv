@@ -21,7 +21,7 @@ module tb_afl_srcpath;
   afl_tbl_wr_if tbl (.clk(clk));
   afl_stream_if #(.T(afl_fp_data_t)) fp_s (.clk(clk));
   afl_stream_if #(.T(afl_fp_comp_t)) comp_s (.clk(clk));
-  afl_stream_if #(.T(afl_quad_pix_t)) quad_s (.clk(clk));
+  afl_stream_if #(.T(afl_src_quad_t)) quad_s (.clk(clk));
 
   afl_unpack_cups u_unpack (
       .clk     (clk),
@@ -291,8 +291,13 @@ module tb_afl_srcpath;
           errors++;
           $error("srcpath: quad with nothing expected");
         end else begin
-          afl_quad_pix_t want;
-          want = expected.pop_front();
+          afl_quad_pix_t want_narrow;
+          afl_src_quad_t want;
+          want_narrow = expected.pop_front();
+          want.quad   = want_narrow.quad;
+          for (int lane = 0; lane < PPC; lane++) begin
+            want.pixel[lane] = src_pixel_widen(want_narrow.pixel[lane]);
+          end
           if (quad_s.data !== want) begin
             errors++;
             if (errors < 10) begin
