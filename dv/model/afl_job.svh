@@ -136,6 +136,8 @@ class afl_slot_cfg;
   bit [3:0] use_override;
   bit [3:0] mask;
 
+  afl_slot_color color = new();
+
   function int unsigned plane_count();
     return format == FMT_NV12 ? 2 : 1;
   endfunction
@@ -256,6 +258,7 @@ class afl_job;
   bit [15:0] clear_bottom[CLEAR_RECTS];
 
   afl_slot_cfg slots[MAX_SLOTS];
+  afl_out_color color = new();
 
   function new(string name = "job");
     this.name = name;
@@ -486,9 +489,11 @@ class afl_job;
     out_pitch =
         32'((out_width * format_bytes(out_format) + 31) / 32 * 32 + 32 * $urandom_range(2, 0));
     out_addr = heap.alloc(longint'(out_pitch) * out_height);
+    color.place(heap);
     foreach (slots[s]) begin
       afl_slot_cfg slot = slots[s];
       if (!slot.enable) continue;
+      slot.color.place(heap);
       for (int unsigned p = 0; p < slot.plane_count(); p++) begin
         slot.plane_pitch[p] =
             32'((slot.plane_row_bytes(p) + 31) / 32 * 32 + 32 * $urandom_range(1, 0));
@@ -549,6 +554,7 @@ class afl_job;
     put(image, D_OUT_WEIGHTALPHA, D_OUT_WEIGHTALPHA_LSB, D_OUT_WEIGHTALPHA_WIDTH, 3'd1);
     put_wide(image, D_OUT_OUTPLANE0ADDR, 8, out_addr);
     put(image, D_OUT_OUTPLANE0PITCH, 0, 32, out_pitch);
+    color.pack(image);
 
     // clear rectangles
     for (int unsigned i = 0; i < CLEAR_RECTS; i++) begin
@@ -630,6 +636,7 @@ class afl_job;
         put_wide(image, base + D_SLOT_PLANE0ADDR + 8 * p, 8, slot.plane_addr[p]);
         put(image, base + D_SLOT_PLANE0PITCH + 4 * p, 0, 32, slot.plane_pitch[p]);
       end
+      slot.color.pack(image, base);
     end
   endfunction
 
@@ -676,6 +683,7 @@ class afl_job;
     subframe_bottom = 16'(get(image, D_OUT_SUBFRAMERECTBOTTOM, D_OUT_SUBFRAMERECTBOTTOM_LSB, 16));
     out_addr = afl_addr_t'(get_wide(image, D_OUT_OUTPLANE0ADDR, 8));
     out_pitch = 32'(get(image, D_OUT_OUTPLANE0PITCH, 0, 32));
+    color.unpack(image);
     for (int unsigned i = 0; i < CLEAR_RECTS; i++) begin
       clear_left[i] = 16'(get(image, D_CLEAR_RECT_CLEARRECT0LEFT + 8 * i, 0, 16));
       clear_right[i] = 16'(get(image, D_CLEAR_RECT_CLEARRECT0RIGHT + 8 * i, 16, 16));
@@ -760,6 +768,7 @@ class afl_job;
         slot.plane_addr[p]  = afl_addr_t'(get_wide(image, base + D_SLOT_PLANE0ADDR + 8 * p, 8));
         slot.plane_pitch[p] = 32'(get(image, base + D_SLOT_PLANE0PITCH + 4 * p, 0, 32));
       end
+      slot.color.unpack(image, base);
     end
   endfunction
 
@@ -780,6 +789,7 @@ class afl_job;
       fill_source_row(image, slot, p,
                       afl_addr_t'(slot.plane_addr[p] + longint'(y) * slot.plane_pitch[p]));
     end
+    afl_color_tables::load(this, image);
   endfunction
 
   function void fill_source_row(afl_image image, afl_slot_cfg slot, int unsigned plane,
@@ -829,6 +839,7 @@ class afl_job;
     add_descriptor_guard(mem);
     add_source_guards(mem);
     add_output_guards(mem);
+    afl_color_tables::add_guards(this, mem);
   endfunction
 
   // Target, cut by the sub-frame when that is enabled

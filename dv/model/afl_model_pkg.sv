@@ -8,8 +8,12 @@ package afl_model_pkg;
 
   `include "afl_fp16.svh"
   typedef class afl_image;
+  typedef class afl_color_tables;
+  typedef class afl_ref_color;
+  `include "afl_color_cfg.svh"
   `include "afl_job.svh"
   `include "afl_ref_model.svh"
+  `include "afl_ref_color.svh"
   `include "afl_scoreboard.svh"
 
 endpackage

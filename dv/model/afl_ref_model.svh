@@ -2,12 +2,16 @@
 
 typedef bit [15:0] afl_rgba_t[4];
 
+// Source components: signed codes where 65535 is 1.0, or FP16 bit patterns
+typedef int afl_codes_t[4];
+
 class afl_ref_model;
 
   // Warning flags the last job should have raised, {NaN, -Inf, +Inf} per stage
   bit [2:0] warn_unpack;
   bit [2:0] warn_blender;
   int unsigned unsupported = 0;
+  afl_ref_color color = new();
 
   static function bit [2:0] flags(bit [15:0] h);
     if (afl_fp16::is_nan(h)) return 3'b100;
@@ -51,7 +55,7 @@ class afl_ref_model;
   endfunction
 
   function void unpack(afl_image image, afl_slot_cfg slot, int column, int row,
-                       output afl_rgba_t pixel);
+                       output afl_codes_t pixel);
     afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + longint'(row) * slot.plane_pitch[0] +
                                      longint'(column) * format_bytes(
         slot.format
@@ -60,8 +64,8 @@ class afl_ref_model;
     bit [31:0] word;
     if (format_is_argb8(slot.format)) begin
       for (int c = 0; c < 4; c++)
-      pixel[c] = afl_fp16::from_unorm16(
-          widen(image.read(afl_addr_t'(address + argb8_lane(slot.format, c))), 8, replicate));
+      pixel[c] = int'(widen(image.read(afl_addr_t'(address + argb8_lane(slot.format, c))), 8,
+                            replicate));
     end else if (slot.format == FMT_A2R10G10B10) begin
       word = {
         image.read(afl_addr_t'(address + 3)),
@@ -69,19 +73,19 @@ class afl_ref_model;
         image.read(afl_addr_t'(address + 1)),
         image.read(address)
       };
-      pixel[0] = afl_fp16::from_unorm16(widen(word[29:20], 10, replicate));
-      pixel[1] = afl_fp16::from_unorm16(widen(word[19:10], 10, replicate));
-      pixel[2] = afl_fp16::from_unorm16(widen(word[9:0], 10, replicate));
-      pixel[3] = afl_fp16::from_unorm16(widen(word[31:30], 2, replicate));
+      pixel[0] = int'(widen(word[29:20], 10, replicate));
+      pixel[1] = int'(widen(word[19:10], 10, replicate));
+      pixel[2] = int'(widen(word[9:0], 10, replicate));
+      pixel[3] = int'(widen(word[31:30], 2, replicate));
     end else if (slot.format == FMT_RGBA16F) begin
       for (int c = 0; c < 4; c++) begin
         bit [15:0] raw = read16(image, afl_addr_t'(address + 2 * c));
         warn_unpack |= flags(raw);
-        pixel[c] = afl_fp16::special(raw, slot.fp16_mode);
+        pixel[c] = int'(afl_fp16::special(raw, slot.fp16_mode));
       end
     end else begin
       unsupported++;
-      foreach (pixel[c]) pixel[c] = 16'h0000;
+      foreach (pixel[c]) pixel[c] = 0;
     end
   endfunction
 
@@ -94,10 +98,12 @@ class afl_ref_model;
     int unsigned along_y = slot.transpose ? dx : dy;
     bit outside_x;
     bit outside_y;
+    afl_codes_t codes;
     int column = sample_position(slot.src_left, slot.src_right, slot.step_x, along_x, outside_x);
     int row = sample_position(slot.src_top, slot.src_bottom, slot.step_y, along_y, outside_y);
     fill = slot.src_mask_fill && (outside_x || outside_y);
-    unpack(image, slot, column, row, pixel);
+    unpack(image, slot, column, row, codes);
+    color.in_color(slot, codes, pixel);
   endfunction
 
   // ------------------------------------------------------------------
