@@ -5,7 +5,8 @@ Test lists:
   dv/unit/<unit>/tests.txt   one testbench per line: NAME [small] [verilator]
                              (file list dv/unit/<unit>/NAME.f, top module NAME)
   dv/tests/tests.txt         one run per line: NAME build=large|small seed=N
-                             [verilator] [random_init] [timeout=SECONDS] [+plusarg ...]
+                             [verilator] [random_init] [timeout=SECONDS] [post=SCRIPT] [+plusarg ...]
+                             (post: the run gets +dump_dir=DIR, then `python3 SCRIPT DIR` must pass)
   dv/known_failures.txt      ID REASON: failures listed here are reported but do not fail
 Simulator commands come from the environment (the Makefile sets them from tools/tools.mk):
   SIM_CMD, SIM_RANDOM_INIT (with {seed}), VERILATOR_CMD.
@@ -70,7 +71,7 @@ def collect(selection):
             flist = os.path.join("dv", "afl_tb_%s.f" % build)
             base = dict(top="tb", build=build, seed=seed, plusargs=["+test=" + name] + plusargs,
                         random_init="random_init" in words[1:], timeout=int(opts.get("timeout", "900")),
-                        flist=flist)
+                        flist=flist, post=opts.get("post"))
             runs.append(dict(base, id="top:%s:%s:%d" % (name, build, seed), kind="sim"))
             if "verilator" in words[1:]:
                 runs.append(dict(base, id="top:%s:%s:%d:verilator" % (name, build, seed), kind="verilator"))
@@ -80,6 +81,14 @@ def collect(selection):
     return runs
 
 
+def post_python():
+    """The interpreter that runs post-checks: ours if it has NumPy, else the system's."""
+    probe = subprocess.run([sys.executable, "-c", "import numpy"], capture_output=True)
+    if probe.returncode == 0 or not os.path.exists("/usr/bin/python3"):
+        return sys.executable
+    return "/usr/bin/python3"
+
+
 def command(run, workdir):
     defines = [SMALL_DEFINE] if run["build"] == "small" else []
     if run["kind"] == "sim":
@@ -87,6 +96,8 @@ def command(run, workdir):
                                                           "--seed", str(run["seed"])]
         if run["random_init"]:
             cmd += shlex.split(env_cmd("SIM_RANDOM_INIT").format(seed=run["seed"]))
+        if run.get("post"):
+            return [cmd + run["plusargs"] + ["+dump_dir=" + workdir], [post_python(), run["post"], workdir]]
         return [cmd + run["plusargs"]]
     binary = os.path.join(workdir, "obj", "V" + run["top"])
     build = shlex.split(env_cmd("VERILATOR_CMD")) + defines + [
@@ -123,7 +134,7 @@ def execute(run):
             status = "FAIL (no PASS line)"
         elif re.search(r"^(ERROR|%Error|Error)", text, re.M):
             status = "FAIL (error line)"
-    perf = re.findall(r"^PERF (\S+) (\S+)", text, re.M)
+    perf = re.findall(r"^(?:PERF|RESULT) (\S+) (\S+)", text, re.M)
     return run, status, time.time() - start, perf, log_path
 
 
