@@ -281,6 +281,9 @@ module afl_geom_fp
 
     rec_3 = '0;
     rec_3.dest = dest_pack(quad_3);
+    rec_3.plan.warp = 1'b0;
+    rec_3.plan.part_lanes = lanes_3 & ~fill_3;
+    rec_3.plan.part_last = 1'b1;
     rec_3.plan.transpose = transpose_3;
     rec_3.plan.phase_x = phase_x_3;
     rec_3.plan.phase_y = phase_y_3;

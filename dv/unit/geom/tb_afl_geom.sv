@@ -160,6 +160,8 @@ module tb_afl_geom;
           rec.plan.row[lane] = FP_ROW_W'(tap_y[lane] - window_y);
         end
         rec.plan.transpose = s.ctrl.transpose;
+        rec.plan.part_lanes = quad.lanes & ~quad.fill;
+        rec.plan.part_last = 1'b1;
         rec.dest = dest_pack(quad);
         req = '0;
         req.nofetch = pass.background || (quad.lanes & ~quad.fill) == '0;
