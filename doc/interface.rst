@@ -205,6 +205,10 @@ Checks in detail:
   output flip or transpose.
 * FP16 sources require 1-tap filters and the YUV matrix and EOTF off.
 * Plane addresses and pitches are multiples of 32 bytes.
+* A mesh slot's ``MeshAddr`` is a multiple of 32 bytes and its
+  ``SparseWarpMapSfcPad`` a multiple of 4 (ALIGNMENT); its regions add up to
+  the destination rectangle and the pad holds a row of points (MESH_CONFIG),
+  as "Sparse mesh" states.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
   mode are not available.
 
@@ -304,22 +308,84 @@ Y = y - DstTop + 0.5. Then u = m0 X + m1 Y + m2, v = m3 X + m4 Y + m5 and
 w = m6 X + m7 Y + m8 (w = 1 when ``IPTMode`` is 0, affine), and the source
 position is (u / w, v / w) in source pixels, with pixel centers at half
 integers. Formats: m0, m1, m3, m4 are S7.24; m2, m5 are S17.14; m6, m7 are
-S1.30; m8 is S3.28. Perspective is used with ``GeoTranMode`` 2 and the 4-tap
-LDC filter. (Not built yet.)
+S1.30; m8 is S3.28. Perspective is used with ``GeoTranMode`` 2.
+
+The block computes the position in integers, in the steps below, and the
+result is bit exact. The m values are taken as signed integers,
+Xh = 2 (x - DstLeft) + 1 and Yh = 2 (y - DstTop) + 1, and sat33 clamps to
+[-2^32, 2^32 - 1].
+
+1. U = m0 Xh + m1 Yh + 2^11 m2 and V = m3 Xh + m4 Yh + 2^11 m5 are u and v in
+   units of 2^-25, and W = m6 Xh + m7 Yh + 2^3 m8 is w in units of 2^-31.
+   All three are exact (they fit in 49 bits).
+2. Affine (``IPTMode`` 0): Pu = sat33(floor(U / 2^9)) and
+   Pv = sat33(floor(V / 2^9)). The remaining steps apply to perspective.
+3. If W <= 0 the pixel is invalid (see "Warp footprints"). Otherwise
+   e = floor(log2 W), from 0 to 47, and the mantissa is
+   M = floor(W 2^(23 - e)), so 2^23 <= M < 2^24.
+4. The seed is R0 = SEED[k], where k = floor(M / 2^14) - 512 (bits 22:14 of
+   M) and SEED[k] = round(2^23 / (1025 + 2 k)). For example SEED[0] = 8184,
+   SEED[1] = 8168 and SEED[511] = 4098.
+5. One Newton step gives D = 2^36 - M R0 and
+   R1 = 2^11 R0 + floor(R0 D / 2^25), the reciprocal of M / 2^23 in units of
+   2^-24 (R1 < 2^24).
+6. Su = sat33(floor(U 2^(22 - e))) and Sv = sat33(floor(V 2^(22 - e))),
+   which is an arithmetic right shift by e - 22 when e > 22 and a left shift
+   otherwise.
+7. Pu = floor(Su R1 / 2^24) and Pv = floor(Sv R1 / 2^24).
+
+Pu and Pv are u / w and v / w in units of 2^-16 source pixels. A position
+that saturates in step 2 or 6 keeps its sign and lies at least 2^15 pixels
+from the origin, so it is outside every source rectangle.
 
 Sparse mesh
 ~~~~~~~~~~~
 
-With ``GeoTranMode`` 3 the source position comes from a mesh of points at
-``MeshAddr``. A point is 8 bytes, the source x and y as S17.14 each; point
-(i, j) is at ``MeshAddr + 8 (j SparseWarpMapSfcPad + i)``. The destination
-rectangle is split into up to four regions per axis (``HorRegionNum``,
-``VerRegionNum`` hold the count minus one) of ``horRegionWidth`` and
-``verRegionHeight`` pixels (minus one); inside region r the points sit every
-2^log2HorSpace_r pixels across and 2^log2VerSpace_r pixels down, starting at
-the region's first pixel, and the point at the region's far edge is shared
-with the next region. A pixel's position is the bilinear interpolation of the
-four surrounding points. (Not built yet.)
+With ``GeoTranMode`` 3 (large build only) the source position comes from a
+mesh of points at ``MeshAddr``. A point is 8 bytes, the source x and then y,
+each S17.14 in source pixels with pixel centers at half integers, like u / w.
+Point (i, j) is at ``MeshAddr + 8 (j SparseWarpMapSfcPad + i)``. The mesh
+starts at the destination rectangle's top-left pixel.
+
+Along x the destination rectangle is split into regions. With
+``NonFixedPatchEn`` 0 there is one region as wide as the rectangle with
+spacing 2^s0, s0 = ``log2HorSpace_0``. With ``NonFixedPatchEn`` 1 there are
+``HorRegionNum`` + 1 regions, region r being ``horRegionWidth[r]`` + 1 pixels
+wide with spacing 2^sr, sr = ``log2HorSpace_r``, and the widths must add up to
+the rectangle's width. The spacing field cannot encode anything outside 1 to
+128 pixels. Region r has n_r = ceil(W_r / 2^sr) cells and owns point columns
+c_r to c_r + n_r, where c_0 = 0 and c_(r+1) = c_r + n_r, so the last column
+of a region is the first of the next. The mesh has N = c_last + n_last + 1
+point columns. A last cell narrower than 2^sr still uses the weights of a
+full cell. Rows are the same with ``VerRegionNum``, ``verRegionHeight`` and
+``log2VerSpace_r``.
+
+For the destination pixel (x, y), let dx = x - DstLeft, let r be the region
+that holds dx, starting at pixel B_r, and t = dx - B_r. The pixel lies in
+point column i = c_r + floor(t / 2^sr) with weight a = t mod 2^sr, and
+likewise in point row j with weight b and spacing 2^ty. With P00, P10, P01
+and P11 the x values (then the y values) of points (i, j), (i + 1, j),
+(i, j + 1) and (i + 1, j + 1) as signed integers in units of 2^-14,
+
+  Q = (P00 (2^sx - a) + P10 a) (2^ty - b) + (P01 (2^sx - a) + P11 a) b
+
+is exact in units of 2^-(14 + sx + ty), where sx and ty are the log2
+spacings of the pixel's column region and row region. Then
+Pu = sat33(floor(Q 2^(2 - sx - ty))), and Pv likewise from the y values.
+
+Mesh reads use the ``arid`` range of the mesh. For each pass the block reads
+point rows j(top) to j(bottom) + 1 and point columns i(left) to
+i(right) + 1, where top, bottom, left and right are the first and last rows
+and columns of the pass's pixels in the slot's destination rectangle, rounded
+out to whole 32-byte words, in bursts of at most 256 bytes that never cross
+4 KB. ``MeshAddr`` must be a multiple of 32 and ``SparseWarpMapSfcPad`` a
+multiple of 4 (ALIGNMENT otherwise). ``SparseWarpMapSfcPad`` must be at least
+N, and with ``NonFixedPatchEn`` 1 the regions must add up to the destination
+rectangle (MESH_CONFIG otherwise). Reads therefore stay inside the mesh's
+point rows of ``SparseWarpMapSfcPad`` points each. ``SparseWarpMapWidth`` and
+``SparseWarpMapHeight`` are not used. An error response on a mesh read ends
+the job with READ_BUS. The mesh of a pass is read while earlier passes run,
+so a mesh surface that changes during the job gives undefined results.
 
 Tables
 ------
@@ -408,6 +474,38 @@ with the coefficients of the phase. Samples are clamped to the source box
 a pixel whose position p lies outside [SrcLeft, SrcRight) takes the slot's
 override color. Filtered values are (sum c_k s_k + 128) >> 8, clamped to
 [0, 65535].
+
+Warp footprints
+~~~~~~~~~~~~~~~
+
+In the warp modes (``GeoTranMode`` 2 and 3) each destination pixel gets the
+sample point sx = Pu - 2^15, sy = Pv - 2^15 in units of 2^-16 source pixels,
+so that integer values fall on pixel centers as p does in scale mode. The
+slot's flips, transpose and scale steps are not used. Along x,
+r = sx + 2^10 is the point rounded to the nearest 1/32 pixel,
+i = floor(r / 2^16), and the phase is bits 15:11 of r. The 4-tap LDC filter
+takes columns i - 1 to i + 2 with the coefficients of that phase, and rows
+follow from sy in the same way. For example sx = 0x2_7C00 (2.484375) gives
+r = 0x2_8000, columns 1 to 4 and phase 16.
+
+Outside the source rectangle the scale-mode rules hold, per tap and per
+pixel:
+
+* A tap column or row outside the source box [floor(SrcLeft),
+  ceil(SrcRight) - 1] x [floor(SrcTop), ceil(SrcBottom) - 1] is replaced by
+  the nearest one inside it.
+* With ``SrcMaskPixelFillMode`` 1 a pixel whose point (sx, sy) lies outside
+  [SrcLeft, SrcRight) x [SrcTop, SrcBottom) takes the slot's override color.
+* A perspective pixel with W <= 0 is invalid and takes the override color
+  whatever ``SrcMaskPixelFillMode`` says.
+
+A quad of PPC pixels is read as one 8x5 footprint when the 4x4 tap blocks of
+its pixels fit in one: after each pixel's first tap column is clamped to
+[floor(SrcLeft) - 3, ceil(SrcRight) - 1], the first columns span at most 4,
+and the first rows, clamped likewise, span at most 1. Otherwise the quad is
+split into as many footprints as it needs, at most PPC, and each footprint
+takes one clock. At four pixels per clock a quad fits for any rotation up to
+19 degrees at 1:1, and for horizontal minification up to 4:3.
 
 Unpack
 ~~~~~~
