@@ -23,7 +23,7 @@ module afl_fe_cfg_check
     output logic                       slot_valid
 );
 
-  localparam int unsigned Codes = 17;
+  localparam int unsigned Codes = 18;
   localparam int unsigned CodeW = $clog2(Codes);
   localparam logic [7:0] FirstCode = 8'h10;
   localparam int unsigned StageCount = 5;
@@ -185,6 +185,9 @@ module afl_fe_cfg_check
   logic step2_q;
   logic conv2_q;
   logic [COORD_W-1:0] chroma_w2;
+  logic mesh2_q;
+  logic mesh_regions_bad2_q;
+  logic [3:0][COORD_W:0] mesh_cells2_q;
   logic [COORD_W-1:0] chroma_h2;
   logic [PLANES-1:0][32:0] row_bytes3_q;
   err_vec_t part3_q;
@@ -254,6 +257,38 @@ module afl_fe_cfg_check
         (slot1_q.step_x != STEP_ONE || slot1_q.step_y != STEP_ONE);
   end
 
+  // Mesh regions: widths and heights against the destination, cells per column region
+  always_ff @(posedge clk) begin
+    logic [COORD_W+1:0] width_sum;
+    logic [COORD_W+1:0] height_sum;
+    mesh2_q <= HAS_MESH && slot1_q.ctrl.geo_mode == GEO_MESH;
+    width_sum  = '0;
+    height_sum = '0;
+    for (int unsigned r = 0; r < 4; r++) begin
+      logic [COORD_W:0] width;
+      logic [2:0] space;
+      if (slot1_q.ldc.non_fixed_patch) begin
+        width = (COORD_W + 1)'(slot1_q.ldc.region_width[r]) + 1'b1;
+      end else begin
+        width = (COORD_W + 1)'(slot1_q.dst_rect.right - slot1_q.dst_rect.left);
+      end
+      space = slot1_q.mesh.space[r].hor;
+      if (r > (slot1_q.ldc.non_fixed_patch ? 32'(slot1_q.mesh.hor_region_num) : 0)) begin
+        width = '0;
+      end
+      if (r <= 32'(slot1_q.mesh.hor_region_num)) begin
+        width_sum = width_sum + (COORD_W + 2)'(slot1_q.ldc.region_width[r]) + 1'b1;
+      end
+      if (r <= 32'(slot1_q.mesh.ver_region_num)) begin
+        height_sum = height_sum + (COORD_W + 2)'(slot1_q.ldc.region_height[r]) + 1'b1;
+      end
+      mesh_cells2_q[r] <= (width + (COORD_W + 1)'((1 << space) - 1)) >> space;
+    end
+    mesh_regions_bad2_q <= slot1_q.ldc.non_fixed_patch &&
+        (width_sum != (COORD_W + 2)'(slot1_q.dst_rect.right - slot1_q.dst_rect.left) ||
+         height_sum != (COORD_W + 2)'(slot1_q.dst_rect.bottom - slot1_q.dst_rect.top));
+  end
+
   always_comb begin
     chroma_w2 = fmt2_q.sub_x ? slot2_q.img_width >> 1 : slot2_q.img_width;
     chroma_h2 = fmt2_q.sub_y ? slot2_q.img_height >> 1 : slot2_q.img_height;
@@ -287,6 +322,10 @@ module afl_fe_cfg_check
     err[bit_of(ERR_FEATURE)] = feature2_q;
     err[bit_of(ERR_SCALE_STEP)] = step2_q;
     err[bit_of(ERR_CONV_RATIO)] = conv2_q;
+    err[bit_of(ERR_MESH_CONFIG)] = mesh2_q &&
+        (mesh_regions_bad2_q || (COORD_W + 3)'(slot2_q.ldc.map_pitch) <
+         (COORD_W + 3)'(mesh_cells2_q[0]) + (COORD_W + 3)'(mesh_cells2_q[1]) +
+         (COORD_W + 3)'(mesh_cells2_q[2]) + (COORD_W + 3)'(mesh_cells2_q[3]) + 1'b1);
     err[bit_of(ERR_FP16_FILTER)] = fmt2_q.fp16 &&
         (slot2_q.sclr.length_x != FILTER_1TAP || slot2_q.sclr.length_y != FILTER_1TAP ||
          slot2_q.ctrl.fmt_mat_en || slot2_q.ctrl.eotf_en);
@@ -303,6 +342,10 @@ module afl_fe_cfg_check
            33'(slot3_q.plane_pitch[p]) < row_bytes3_q[p])) begin
         err[bit_of(ERR_ALIGNMENT)] = 1'b1;
       end
+    end
+    if (HAS_MESH && slot3_q.ctrl.geo_mode == GEO_MESH &&
+        (slot3_q.mesh_addr[4:0] != '0 || slot3_q.ldc.map_pitch[1:0] != '0)) begin
+      err[bit_of(ERR_ALIGNMENT)] = 1'b1;
     end
     slot_err4_q <= slot3_q.ctrl.enable ? err : '0;
   end
