@@ -203,7 +203,10 @@ Checks in detail:
   whole bytes (the four ARGB8 orders and FP16 RGBA).
 * TNR requires the target to equal the output image, sub-frames off and no
   output flip or transpose.
-* FP16 sources require 1-tap filters and the YUV matrix and EOTF off.
+* FP16 sources require the YUV matrix and EOTF off.
+* Filter modes and lengths (FILTER_TAPS): mode 1 (LDC) only with the warp
+  modes (``GeoTranMode`` 2 and 3), modes 0 and 2 only with scale mode, and
+  modes 1 and 2 only with ``FilterLengthX`` and ``FilterLengthY`` both 2.
 * Plane addresses and pitches are multiples of 32 bytes.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
   mode are not available.
@@ -342,7 +345,8 @@ The scaler coefficient table of a slot is 64 rows of 32 bytes: rows 0 to 31
 hold the horizontal filter for phases 0 to 31 and rows 32 to 63 the vertical
 filter. A row holds ten signed 16-bit coefficients (S10 values, sign
 extended) that sum to 256; an N-tap filter uses the first N. It is fetched
-only for scale-mode slots with a filter of more than one tap.
+only for scale-mode slots with a filter of more than one tap, and used only
+when ``FilterOverride`` is 1.
 
 Pixel formats
 -------------
@@ -400,14 +404,134 @@ maps to source X is x - DstLeft, or DstRight - 1 - x with ``SlotFlipX``; with
 ``SlotTranspose`` source X follows the destination Y axis instead (y - DstTop,
 or DstBottom - 1 - y with the flip). Source Y is handled the same way. The
 source position is p = SrcLeft + d StepX + ((StepX - 0x10000) >>> 1) in
-U14.16, with integer part i = p >> 16 and phase p[15:11]. A 1-tap filter
-samples column i + 1 when the phase is 16 or more, else i. An N-tap filter
-(N = 2, 5, 10) samples columns i - floor((N - 1) / 2) + k for k = 0 to N - 1
-with the coefficients of the phase. Samples are clamped to the source box
-[floor(SrcLeft), ceil(SrcRight) - 1], or, when ``SrcMaskPixelFillMode`` is 1,
-a pixel whose position p lies outside [SrcLeft, SrcRight) takes the slot's
-override color. Filtered values are (sum c_k s_k + 128) >> 8, clamped to
-[0, 65535].
+U14.16, with integer part i = p >> 16 and phase p[15:11] (0 to 31). In this
+coordinate column i has its center at i, so the sample point lies phase / 32
+of the way from column i to column i + 1. Source Y gives the row j and its
+phase the same way, with SrcTop and StepY.
+
+The taps of an axis depend on its filter length (``FilterLengthX`` for
+columns, ``FilterLengthY`` for rows):
+
+====== ================================= ==========================
+length taps (columns)                    coefficients
+====== ================================= ==========================
+1      i, or i + 1 when the phase >= 16  none
+2      i, i + 1                          k = 0, 1 from the left
+5      i - 2 to i + 2                    k = 0 to 4 from the left
+10     i - 4 to i + 5                    k = 0 to 9 from the left
+====== ================================= ==========================
+
+Every tap is clamped on its own to the source box, columns to
+[floor(SrcLeft), ceil(SrcRight) - 1] and rows to
+[floor(SrcTop), ceil(SrcBottom) - 1], so near an edge several taps read the
+edge pixel. When ``SrcMaskPixelFillMode`` is 1, a pixel whose position lies
+outside [SrcLeft, SrcRight) in X or [SrcTop, SrcBottom) in Y takes the slot's
+override color instead, and its taps are not used. The taps are then filtered
+as "Filters" describes.
+
+For example, at 2:1 (StepX = 0x20000) with SrcLeft = 0, destination offset 3
+gives p = 0x68000, so i = 6 and the phase is 16. A 5-tap filter takes
+columns 4 to 8 with the phase-16 coefficients, and a 1-tap filter takes
+column 7.
+
+Filters
+~~~~~~~
+
+The resampler filters each slot's taps in the mode chosen by
+``PxlgFilterMode``: 0 separable polyphase (scale mode), 1 the 4x4 LDC filter
+(warp modes) and 2 the 5x5 convolution (scale mode at 1:1). Components are
+filtered one at a time, alpha included, with the same coefficients. A
+component is the 20-bit word that unpack delivers: for fixed-point formats a
+signed code in which 65535 means 1.0, for FP16 formats the FP16 value. Every
+mode takes every source format.
+
+**Tap sums.** Each filter is built from tap sums T(c, s) of taps s_k with S10
+coefficients c_k. For fixed-point sources
+
+    T(c, s) = sat(floor((sum c_k s_k + 128) / 256)),
+
+where sat() saturates to the 20-bit range [-524288, 524287]. For FP16 sources
+T is computed in block floating point:
+
+1. Taps whose coefficient is 0 take no part. If no tap is left, T is +0.
+2. If a tap left is NaN, or the products c_k s_k include both +Inf and -Inf,
+   T is NaN (0x7E00). Otherwise, if a tap left is infinite, T is the infinity
+   of sign(c_k) sign(s_k).
+3. Every finite tap is m 2^(e - 25) with an 11-bit integer m (the hidden bit
+   and the 10 fraction bits, or just the fraction for a subnormal) and e the
+   biased exponent (1 for subnormals). E is the largest e among the taps.
+4. Each tap is aligned to E with four guard bits and truncated toward minus
+   infinity: A_k = floor(sign_k m_k 2^(4 - (E - e_k))), a 16-bit signed value.
+5. S = sum c_k A_k is exact, and T is S 2^(E - 37) rounded once to FP16,
+   to nearest with ties to even. An exact zero is +0, subnormal results are
+   kept and a magnitude that rounds past 65504 gives an infinity.
+
+**Coefficients.** ``FilterOverride`` (filter section) chooses the
+polyphase coefficients of every scale-mode slot. When it is 0 the defaults
+are used: the 2-tap filter of phase f is (256 - 8 f, 8 f), and the 5- and
+10-tap filters come from the tables below, for the band of the axis' step
+(StepX for the horizontal pass, StepY for the vertical pass): 1:1 for a step
+up to 0x10000, 2:1 up to 0x20000 and 4:1 above. When it is 1, the slot's
+scaler coefficient table is used (see "Tables"): row f for the horizontal
+pass and row 32 + f for the vertical pass, coefficient k from the first N.
+Every coefficient of the descriptor and the tables is the signed value of
+bits 9:0 of its 16-bit field.
+
+**Polyphase mode (0).** The horizontal pass runs first. For each tap row
+r_j of the vertical filter it gives h_j = T(cx, row r_j at the column taps),
+with cx the horizontal coefficients of the phase. The vertical pass then gives
+T(cy, h_0 .. h_{N-1}). An axis with a 1-tap filter does no arithmetic: its
+pass passes the one tap unchanged, so a 1-tap by 1-tap slot outputs the source
+pixel exactly. The h_j are 20-bit words of the same kind as the source
+(a saturated code, or FP16 rounded once), which is the strip buffer's format,
+so the horizontal pass rounds once and the vertical pass rounds once.
+
+**LDC mode (1).** Warp passes filter each pixel with 4x4 taps, the block
+that "Warp footprints" places around the source position, with the phases
+given there. The phase-f coefficients are GeoFilterCoeff[f][k] for f up to
+16 and GeoFilterCoeff[32 - f][3 - k] above, the same for both axes and every
+component. The horizontal pass filters the four rows with the X phase and the
+vertical pass filters the four results with the Y phase, as in mode 0.
+
+**2D convolution (2).** The slot is in scale mode at 1:1 with 5-tap filters
+on both axes. The center tap is (i, j), the phases are ignored, and the 25
+taps at columns i - 2 to i + 2 and rows j - 2 to j + 2 are clamped as in
+scale mode. Tap (a, b), with a and b the column and row offsets from the
+center, takes the coefficient named by abs(a) and abs(b):
+
+============ ============ ============ ============
+abs(a)       abs(b) = 0   abs(b) = 1   abs(b) = 2
+============ ============ ============ ============
+0            c0           c1           c3
+1            c1           c2           c4
+2            c3           c4           c5
+============ ============ ============ ============
+
+with c0 to c5 from ``GeoFilterCoeff2D``. With S = sum C P over the 25 taps,
+F = ``FilterAdjustFactor`` (256 means 1.0) and L = ``Log2CoeffSum``, a
+fixed-point component becomes g = floor((F S + 2^(7 + L)) / 2^(8 + L)),
+saturated to 20 bits. For an FP16 source S is the block floating point sum of
+step 5 above and g is F S 2^(E - 45 - L) rounded once to FP16.
+
+Bit c of ``EdgeEnhanceEn`` turns component c (0 R or V, 1 G or Y, 2 B or U)
+into edge enhancement, which adds a cored and limited g to the center pixel P:
+d = 0 when abs(g) < ThreshLow, otherwise d = g clipped to [-ThreshHigh,
+ThreshHigh], or d = g when ``FilterThreshHigh`` is 0. The output is P + d,
+saturated to 20 bits. ThreshLow and ThreshHigh are ``FilterThreshLow`` and
+``FilterThreshHigh`` times 16 for fixed-point sources, and the same fields
+divided by 4096 for FP16 sources, where g and d stay exact and P + d is
+rounded once to FP16 (P counts as a tap for E and the special values, and
+takes part as its aligned value A). Alpha and components without the bit get
+g.
+
+**Bypass and clamp.** With ``PxlgFilterBypassEn`` every mode outputs one tap
+unchanged: the 1-tap choice of each axis in modes 0 and 1 (tap 1 of the block
+below phase 16, else tap 2) and the center tap in mode 2. For fixed-point
+sources the output of every mode is finally clamped by
+``PxlgOutputClampMode``: 0 to [-98303, 163837], which is [-1.5, 2.5), and 1
+to [0, 65535]. FP16 outputs keep their whole range.
+
+.. include:: rsmp_coef_tables.rst.inc
 
 Unpack
 ~~~~~~
