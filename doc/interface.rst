@@ -204,6 +204,11 @@ Checks in detail:
 * TNR requires the target to equal the output image, sub-frames off and no
   output flip or transpose.
 * FP16 sources require 1-tap filters and the YUV matrix and EOTF off.
+* Color chain (code COLOR_CHAIN): a slot's L'M'S' to ICtCp, tone map,
+  ICtCp to L'M'S' and inverse PQ stages require its PQ stage; OCSC1 requires
+  the OETF; the FP16 RGBA output requires ``OutgSrcSel`` OCSC0. LUT modes 2
+  and 3 and transfer selections 3 give RESERVED_ENUM, and the direct transfer
+  selections (``FitpLutTfsel`` or ``BitpLutTfsel`` 2) give FEATURE.
 * Plane addresses and pitches are multiples of 32 bytes.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
   mode are not available.
@@ -259,6 +264,9 @@ abort with jobs queued                      all queued jobs are discarded, none 
 abort with no job running or queued         no effect, no interrupt
 doorbell during an abort                    queued normally; runs after the aborted job completes
 error on a queued job's descriptor or table reported after every earlier job, in doorbell order
+abort during a table load                   load stopped, reads in flight dropped, job discarded
+error response during a table load          load stopped, job ends in config error TABLE_BUS
+job whose curve differs from the last job's every pixel uses the new job's curve
 two slots reading one surface               they share cache lines; results as if read separately
 overlapping source and destination surfaces result undefined (not checked)
 back-to-back jobs                           each job sees every write of the jobs before it
@@ -324,19 +332,85 @@ four surrounding points. (Not built yet.)
 Tables
 ------
 
-Curves (EOTF per slot, tone curve per slot, and the job's PQ, inverse PQ and
-OETF curves) follow the VSSLUT surface structure of the reference: four 8-byte
-header words, then 513 entries (1,025 for the tone curve) of 8 bytes holding
-R, G and B as 16-bit values and 2 unused bytes. Header word c (0, 1, 2 for R,
-G, B) holds sixteen 3-bit fields lns_0 to lns_15 in bits 47:0; the input range
-[0, 1) of that channel is split into sixteen equal segments and segment k has
-2^lns_k intervals. The entries of segment k start at the sum of the
-intervals of the segments before it. An input t (U0.16) picks segment k = t[15:12]
-and f = t[11:0]; with n = 2^lns_k, the entry index is base_k + (f n >> 12)
-and the fraction (f n) mod 4096. With interpolation the output is
-e0 + (((e1 - e0) fraction + 2048) >> 12), otherwise e0. Indices past the
-last valid entry use the last valid entry; with mirroring a negative input
-uses its magnitude and negates the output.
+Curves
+~~~~~~
+
+A curve (EOTF and tone curve per slot, the job's PQ, inverse PQ and OETF
+curves) follows the VSSLUT surface structure of the VIC 5.1 configuration
+types header: four 8-byte header words, then 513 entries (1,025 for the tone
+curve) of 8 bytes holding R, G and B as 16-bit values and 2 unused bytes.
+Channel 0 uses the R field, channel 1 the G field and channel 2 the B field;
+the tone curve uses only G. Header word c (0, 1, 2) holds sixteen 3-bit fields
+lns_0 to lns_15 in bits 47:0 for channel c, and word 3 is ignored. Segment k
+has n_k = 2^lns_k intervals and its entries start at base_k, the sum of n_j
+over the segments j < k. N is the number of intervals of the table (512, or
+1,024 for the tone curve), so entry N is the end of the curve.
+
+=========== =================== ================= ============================
+curve       input               entry format      valid entries
+=========== =================== ================= ============================
+EOTF        code address        FP16              ``EotfValidEntryNum``
+PQ (FITP)   light address       U0.16             all 513
+tone        code address        U0.16             ``ToneMapValidEntryNum``
+inverse PQ  code address        FP16              all 513
+OETF        light address       U0.16             all 513
+=========== =================== ================= ============================
+
+A code address is taken from a fixed-point value v (see "Input color").
+Let m = v for v >= 0; for v < 0, m = -v with mirroring enabled and m = 0
+without. If m >= 65536 the lookup is at the end (index N, fraction 0).
+Otherwise the segment is k = m[15:12] and the position f = m[11:0], so the
+sixteen segments split [0, 1) evenly.
+
+A light address is taken from an FP16 value x and the curve's normalization
+factor F (``FitpLutFpNorm`` or ``OetfFpNorm``, an integer read as U0.32).
+NaN gives m = 0. For a negative x (sign bit set) m = -x with mirroring and
+0 without; otherwise m = x. Then U = floor(m F), computed exactly; an infinite
+m or U >= 2^32 looks up the end. The segments are octaves: U < 2^17 is
+segment 0 with f = U[16:5], and otherwise, with p the position of the
+leading one of U (17 to 31), the segment is k = p - 16 and f = U[p-1:p-12].
+Segment 15 therefore covers [2^31, 2^32), segment 1 covers [2^17, 2^18) and
+segment 0 covers [0, 2^17) evenly.
+
+From k and f, with s = f n_k, the index is i = base_k + (s >> 12) and the
+fraction r = s mod 4096. In direct mode (``EotfVssLutMode`` or
+``OetfVssLutMode`` 1) the index is instead (m + h) >> 8 for a code address
+and (U + 2^8 h) >> 24 for a light address, where h is 128 when
+``EotfDirectRound`` or ``OetfDirectRound`` is set and 0 otherwise, and r = 0.
+Let L be the last valid index: valid entries minus one, capped at N, with a
+count of 0 meaning N. The entries used are e0 = entry[min(i, L)] and
+e1 = entry[min(i + 1, L)].
+
+When interpolation is off (the curve's ``Interp`` bit clear) or r = 0 the
+result is e0 unchanged. Otherwise a U0.16 curve gives
+y = e0 + floor(((e1 - e0) r + 2048) / 4096) (floor of a signed value), and an
+FP16 curve gives y = RNE(V / 2^36) as FP16, where E0 and E1 are the exact
+values of e0 and e1 times 2^24 (integers) and V = 4096 E0 + (E1 - E0) r; a
+zero result is +0. An FP16 curve whose e0 or e1 is infinite or NaN gives e0.
+When the address came from a negative value with mirroring, the result is
+negated: -y for U0.16 curves (as a signed fixed-point value) and y with its
+sign bit flipped for FP16 curves.
+
+For example, with lns_k = 5 in every segment (512 even intervals), the code
+address m = 0x1234 gives k = 1, f = 0x234, s = 0x4680, i = 32 + 4 = 36 and
+r = 0x680.
+
+Table loading
+~~~~~~~~~~~~~
+
+A curve is fetched when its stage is enabled in an enabled slot (EOTF in
+either mode, tone curve), or in any enabled slot (PQ, inverse PQ), or for the
+output (OETF). A read error on a table read, or an abort, during the load of
+a job's tables stops the load at once: no further table read is issued, the
+reads already issued are waited for and their data is dropped, and no table
+word is written after the cycle of the error response or of the abort. The
+job then ends in config error with code TABLE_BUS, or is discarded with the
+other queued jobs on abort. Tables are left partly written, which is harmless
+because every job loads every table that it enables before it reads a pixel,
+and a job never uses a curve loaded for another job.
+
+Scaler coefficients
+~~~~~~~~~~~~~~~~~~~
 
 The scaler coefficient table of a slot is 64 rows of 32 bytes: rows 0 to 31
 hold the horizontal filter for phases 0 to 31 and rows 32 to 63 the vertical
@@ -427,9 +501,94 @@ before this handling.
 Input color
 ~~~~~~~~~~~
 
-With every stage bypassed, a fixed-point code c becomes the FP16 value
-RNE(c / 65535), correctly rounded to nearest even, so 65535 gives exactly
-1.0. FP16 sources pass unchanged. Alpha is converted the same way.
+Input color takes every source component as a 20-bit word. A fixed-point
+value v is the signed code itself (65535 means 1.0, negative values and
+values above 1 are kept); an FP16 source gives FP16 values. The stages run in
+the order of the table below, each enabled by its slot bit or bypassed. A
+stage that is bypassed passes its input unchanged. Alpha passes every stage
+unchanged (converted with F at the domain change, for fixed-point sources).
+
+================== ================= =============== ============================
+stage              enable            input           output
+================== ================= =============== ============================
+YUV to RGB         ``FmtMatEn``      fixed           fixed, matrix ``FmtMatCoeff``
+EOTF               ``EotfEn``        fixed           FP16, EOTF curve
+domain change      always            either          FP16, F(v) for fixed v
+RGB to LMS         ``FitpCsc0MatEn`` FP16            FP16, matrix ``FitpCsc0MatCoeff``
+PQ                 ``FitpLutEn``     FP16            fixed, PQ curve
+L'M'S' to ICtCp    ``FitpCsc1MatEn`` fixed           fixed, matrix ``FitpCsc1MatCoeff``
+tone map           ``ToneMapEn``     fixed           fixed, tone curve
+ICtCp to L'M'S'    ``BitpCsc0MatEn`` fixed           fixed, matrix ``BitpCsc0MatCoeff``
+inverse PQ         ``BitpLutEn``     fixed           FP16, inverse PQ curve
+domain change      always            either          FP16, F(v) for fixed v
+LMS to RGB         ``BitpCsc1MatEn`` FP16            FP16, matrix ``BitpCsc1MatCoeff``
+================== ================= =============== ============================
+
+F(v) = RNE(v / 65535), correctly rounded to nearest even, so 65535 gives
+exactly 1.0 and v = -98303 gives -1.5. Channels 0, 1 and 2 are R, G and B
+(L, M, S; Cp, I, Ct, as in the VSSLUT surface structure), so the ICtCp
+matrices produce Cp in row 0, I in row 1 and Ct in row 2. The configuration
+check rejects (code COLOR_CHAIN) a slot that enables the L'M'S' to ICtCp,
+tone map, ICtCp to L'M'S' or inverse PQ stage without the PQ stage, so a
+fixed-point stage never receives an FP16 value. FP16 sources may not enable
+the YUV matrix or the EOTF (code FP16_FILTER).
+
+Matrices
+~~~~~~~~
+
+Coefficients C[i][j] are signed 32-bit integers read as S5.16 (65536 means
+1.0); output i uses row i, inputs x0 to x2 and the offset column j = 3.
+
+A fixed-point matrix computes
+a = C[i][0] v0 + C[i][1] v1 + C[i][2] v2 + 65536 C[i][3]
+exactly and gives floor((a + 32768) / 65536), saturated to the 20-bit range
+[-524288, 524287]. An offset of 65536 therefore adds one code step of 1.0.
+
+An FP16 matrix computes C[i][0] x0 + C[i][1] x1 + C[i][2] x2 + C[i][3]
+exactly, with each coefficient meaning C / 65536, and rounds once to FP16
+(round to nearest even; a finite sum beyond the FP16 range rounds to an
+infinity as round-to-nearest-even does). An exact zero is +0 and subnormals
+are kept. If an input is NaN, an infinite input meets a zero coefficient, or
+two products are opposite infinities, the output is NaN (0x7E00); otherwise an
+infinite product gives that infinity.
+
+Tone map
+~~~~~~~~
+
+The tone map works on I (channel 1), Ct (channel 2) and Cp (channel 0). Let
+t = min(max(I, 0), 65535). The tone curve, looked up with the code address of
+I (so a negative I reads entry 0 and I >= 65536 the end, without mirroring),
+gives T. The output I is T.
+
+The ratio R (U1.16) follows ``ToneMapCcFactormode``, with
+Q(a, b) = floor(65536 a / b):
+
+==== ========================== ===============================================
+mode ratio                      when the divisor is 0
+==== ========================== ===============================================
+0    Q(min(t, T), max(t, T))    65536
+1    Q(T, max(t, T))            65536
+2    min(Q(T, t), 131071)       65536 if T = 0, else 131071
+3    65536
+==== ========================== ===============================================
+
+For a region with weights w0, w1 (U1.8) and threshold h (U0.8) the factor
+is G = floor((w0 R + w1 max(R - 256 h, 0) + 128) / 256) (U3.16). With
+x = t >> 2 (14 bits) and the region bounds ``Tmo_lt_end``, ``Tmo_mt_start``,
+``Tmo_mt_end`` and ``Tmo_ht_start`` (read as 16-bit integers), the factor is
+chosen by the first rule that holds:
+
+* x <= lt_end: the low-tone factor G_lt;
+* lt_end < x < mt_start: the blend of G_lt and G_mt with
+  d = mt_start - lt_end and a = ((x - lt_end) floor(2^24 / d)) >> 8;
+* x <= mt_end: G_mt;
+* x < ht_start: the blend of G_mt and G_ht with d = ht_start - mt_end and
+  a = ((x - mt_end) floor(2^24 / d)) >> 8;
+* otherwise the high-tone factor G_ht.
+
+A blend of Ga and Gb is Ga + floor(((Gb - Ga) a + 32768) / 65536). The
+outputs are Ct' = floor((Ct G + 32768) / 65536) and likewise Cp', both
+saturated to the 20-bit range.
 
 Blender
 ~~~~~~~
@@ -480,13 +639,75 @@ Alpha fill and output
 ``AlphaFillMode`` chooses the output alpha: 0 OPAQUE gives 1.0; 1 BACKGROUND
 gives the background alpha; 2 DESTINATION leaves the alpha bytes in memory
 unwritten; 4 COMPOSITED gives the blended alpha; 5 SOURCE_ALPHA gives the fill
-alpha. Colors are the blended values.
+alpha. Colors are the results of the output color stage that ``OutgSrcSel``
+selects (see "Output color").
 
-With OCSC0, OETF and OCSC1 bypassed (``OutgSrcSel`` OCSC0) the formatter takes
-the FP16 values. For an n-bit fixed-point component, NaN gives 0, the value is
-clamped to [0, 1] and code = round(v (2^n - 1)) is computed exactly with
-``OutGRoundMode``: 0 truncates, 1 rounds half away from zero, 2 rounds half to
-even. FP16 outputs store the FP16 values after ``OutGFp16HandleMode``.
+For an n-bit fixed-point component the formatter takes an FP16 value v (NaN
+gives 0), clamps it to [0, 1] and computes code = round(v (2^n - 1)) exactly
+with ``OutGRoundMode``: 0 truncates, 1 rounds half away from zero, 2 rounds
+half to even. A fixed-point value c is clamped to [0, 65535] and gives
+code = round(c (2^n - 1) / 65535) with the same modes; this quotient is never
+a tie for n = 2, 8 or 10, so modes 1 and 2 agree there. Alpha is always FP16
+at the formatter. FP16 outputs store the FP16 values after
+``OutGFp16HandleMode``.
+
+Output color
+~~~~~~~~~~~~
+
+Drained pixels pass OCSC0, the OETF and OCSC1, each enabled by its
+``OutConfig`` bit or bypassed, and ``OutgSrcSel`` picks the stage whose
+result goes to the formatter (``TnrSrcSel`` the one for TNR). Alpha passes
+unchanged.
+
+================ ================= ======== ======================================
+stage            enable            input    output
+================ ================= ======== ======================================
+OCSC0            ``OCsc0MatrixEn`` FP16     FP16, matrix ``OCsc0MatCoeff``
+OETF             ``OetfEn``        FP16     fixed, OETF curve (light address)
+OCSC1            ``OCsc1MatrixEn`` fixed    fixed, matrix ``OCsc1MatCoeff``
+================ ================= ======== ======================================
+
+The matrices are computed as in "Input color". Before the OETF lookup, a
+finite x of magnitude below T 2^-13, where T is ``OetfNoiseThreshold`` (U3.3 in units
+of 1/1024), becomes +0; T = 0 disables this. The configuration check rejects
+(code COLOR_CHAIN) OCSC1 without the OETF, and the FP16 RGBA output format
+with ``OutgSrcSel`` other than OCSC0. The value at the formatter is therefore
+fixed-point when ``OutgSrcSel`` is OETF or OCSC1 with the OETF enabled, and
+FP16 otherwise.
+
+With ``OutGClampEn`` each color component is clamped to
+[``OutGClamp*Min``, ``OutGClamp*Max``] (R, G, B limits for channels 0, 1, 2)
+before the formatter: a fixed-point value against the limits as U0.16 codes,
+an FP16 value for the FP16 RGBA format against the limits as FP16 values, and
+an FP16 value for a fixed-point format against F(limit). The result is
+max(min_c, min(max_c, value)) with the limit's own value where it applies;
+NaN passes unchanged and -0 compares equal to +0.
+
+FP16 special values
+~~~~~~~~~~~~~~~~~~~
+
+A stage that applies a handling mode changes its FP16 outputs after
+recording them: KEEP leaves them, SET_ZERO turns every infinity and NaN into
++0, CLIP turns -Inf into -65504 (0xFBFF), +Inf into 65504 (0x7BFF) and NaN
+into +0.
+
+============ ===================== ====================== ==========================
+WARN field   recorded on           handling mode          when
+============ ===================== ====================== ==========================
+UNPACK       FP16 source values    ``SCFp16HandleMode``   every FP16 source
+FITP_CSC0    RGB to LMS outputs    ``SCFp16HandleMode``   stage enabled
+BITP_CSC1    LMS to RGB outputs    ``SCFp16HandleMode``   stage enabled
+BLENDER      blended components    none                   see "Blender"
+OCSC0        OCSC0 outputs         ``OutGFp16HandleMode`` stage enabled
+OUTPUT       FP16 formatter inputs ``OutGFp16HandleMode`` FP16 RGBA output
+============ ===================== ====================== ==========================
+
+The color-stage warnings count the three color components of the pixels that
+a pass or a drain carries (lanes masked off are not counted). OUTPUT counts
+every written component that is FP16 at the formatter, alpha included.
+Elsewhere FP16 specials follow the rules above: a light address reads entry
+0 for NaN and the end for an infinity, and FP16 curves skip interpolation next
+to a non-finite entry. F never produces a special value.
 
 Features specified here and not built yet are listed in the known issues.
 

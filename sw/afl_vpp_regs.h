@@ -150,6 +150,7 @@
 #define AFL_ERR_CLEAR_RECT 0x1Eu /* clear rectangle out of order */
 #define AFL_ERR_FP16_FILTER 0x1Fu /* FP16 source with a filter other than 1-tap, or with a YUV stage */
 #define AFL_ERR_ALIGNMENT 0x20u /* plane base or pitch not a multiple of 32 bytes, or pitch too small */
+#define AFL_ERR_COLOR_CHAIN 0x21u /* color stage enabled without the stage it depends on */
 
 #define AFL_DESC_SIZE 0x1600u
 #define AFL_DESC_SLOT_BASE 0x0400u

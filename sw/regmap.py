@@ -97,6 +97,7 @@ ERROR_CODES = [
     (0x1E, "CLEAR_RECT", "clear rectangle out of order"),
     (0x1F, "FP16_FILTER", "FP16 source with a filter other than 1-tap, or with a YUV stage"),
     (0x20, "ALIGNMENT", "plane base or pitch not a multiple of 32 bytes, or pitch too small"),
+    (0x21, "COLOR_CHAIN", "color stage enabled without the stage it depends on"),
 ]
 
 # ---------------------------------------------------------------------------

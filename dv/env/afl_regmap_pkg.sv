@@ -148,6 +148,7 @@ package afl_regmap_pkg;
   localparam int unsigned ERR_CLEAR_RECT = 'h1e;
   localparam int unsigned ERR_FP16_FILTER = 'h1f;
   localparam int unsigned ERR_ALIGNMENT = 'h20;
+  localparam int unsigned ERR_COLOR_CHAIN = 'h21;
   localparam int unsigned DESC_SIZE = 'h1600;
   localparam int unsigned DESC_SLOT_BASE = 'h400;
   localparam int unsigned DESC_SLOT_SIZE = 'h240;

@@ -247,7 +247,8 @@ package afl_pkg;
     ERR_TNR_CONFIG    = 8'h1D,
     ERR_CLEAR_RECT    = 8'h1E,
     ERR_FP16_FILTER   = 8'h1F,
-    ERR_ALIGNMENT     = 8'h20
+    ERR_ALIGNMENT     = 8'h20,
+    ERR_COLOR_CHAIN   = 8'h21
   } afl_err_code_e;
 
   // FP16 warning stages, bit index of WARN is 3 x stage + kind
