@@ -202,7 +202,8 @@ Checks in detail:
 * DESTINATION alpha fill requires an output format whose alpha occupies
   whole bytes (the four ARGB8 orders and FP16 RGBA).
 * TNR requires the target to equal the output image, sub-frames off and no
-  output flip or transpose.
+  output flip or transpose; its further checks are listed under "TNR
+  checks".
 * FP16 sources require 1-tap filters and the YUV matrix and EOTF off.
 * Plane addresses and pitches are multiples of 32 bytes.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
@@ -489,6 +490,245 @@ clamped to [0, 1] and code = round(v (2^n - 1)) is computed exactly with
 even. FP16 outputs store the FP16 values after ``OutGFp16HandleMode``.
 
 Features specified here and not built yet are listed in the known issues.
+
+Temporal noise reduction
+------------------------
+
+With ``TnrEn`` set (large build only), every drained pixel also goes to the
+TNR unit, which filters the composed frame against the previous TNR frame and
+writes two more surfaces: the TNR frame, in ``TnrOutFormat`` at the
+``TnrOutPlane`` fields, and the alpha surface at ``AlphaAddr``. The next job
+of a sequence normally passes this job's TNR frame and alpha surface as its
+``PrevPlane0Addr`` and ``PrevAlphaAddr``. The main output is written as
+without TNR.
+
+Input and surfaces
+~~~~~~~~~~~~~~~~~~
+
+TNR works on the whole output image, W = ``OutImgWidth`` + 1 by
+H = ``OutImgHeight`` + 1, which is why it requires the target to equal the
+image. Its input at pixel (x, y) is the R, G and B value of the stage named by
+``TnrSrcSel``. Those stages still carry FP16 (OCSC0, the OETF and OCSC1 are in
+bypass), and TNR turns each value v into a 16-bit code: NaN and negative
+values give 0, values of 1.0 and above give 65535, and otherwise the code is
+v x 65535 rounded to nearest, ties to even (0.5 gives 32768). Alpha is not
+used.
+
+Channel 1 (G, or Y) is the luma channel, and channels 0 and 2 (R and B, or
+V and U) are chroma channels: each uses the luma or chroma parameters below.
+
+=================== ==============================================================
+surface             layout
+=================== ==============================================================
+TNR frame           ``TnrOutFormat``, one of A8B8G8R8, A8R8G8B8, B8G8R8A8,
+                    R8G8B8A8 or A2R10G10B10, plane 0 at ``TnrOutPlane0Addr``
+                    with ``TnrOutPlane0Pitch``; alpha is written as all ones
+previous frame      same format, at ``PrevPlane0Addr`` with ``PrevPlane0Pitch``
+alpha               16 bits per pixel, little-endian, at ``AlphaAddr`` with
+                    ``AlphaPitch``; bits 10:0 hold the alpha as U1.10 (0 to
+                    1024), bits 15:11 are zero
+previous alpha      same layout at ``PrevAlphaAddr`` with ``AlphaPitch``; bits
+                    15:11 are ignored
+apron scratch       ``8 x ApronPitch`` bytes at ``ApronAddr`` (see "Tiles, lag and apron")
+=================== ==============================================================
+
+The previous frame is unpacked like a slot of the same format, with
+``TnrBitDepthUpConvMode`` in place of the slot's ``BitDepthUpConvMode``
+(mode 0 replicates, since the formats are RGB). With replication an n-bit
+code k reads back as the 16-bit code whose rounding to n bits gives k again.
+
+Outside the image, the current frame, the previous frame and the previous
+alpha take the value of the nearest pixel inside (edge replication). Below,
+C_c(x, y) is channel c of the current input code, P_c(x, y) the unpacked
+previous code, PA(x, y) the previous alpha, and ``>>`` an arithmetic shift.
+
+Rounding
+~~~~~~~~
+
+ROUND(t, k) below is t / 2^k rounded to an integer by the rule that the step
+names, one of three:
+
+* TRUNC(t, k) rounds toward zero;
+* AFZ(t, k) rounds to nearest, ties away from zero;
+* RNE(t, k) rounds to nearest, ties to even.
+
+``TnrAlphaRoundMode`` 0 uses TRUNC for the alpha calculation (steps 2 and 4)
+and AFZ for the temporal blend (step 8); mode 1 uses AFZ and RNE.
+``TnrBetaRoundMode`` picks the same pairs for the beta calculation (step 5)
+and the spatial blend (step 7).
+
+Per-pixel steps
+~~~~~~~~~~~~~~~
+
+Every pixel (x, y) of the image goes through these steps. Fields are the TNR
+section's integers (U1.10 values run from 0 to 2047, 1024 meaning 1.0).
+
+1. **SAD.** For each of the nine offsets (i, j) with i, j in {-1, 0, 1},
+   d_c = abs((C_c(x+i, y+j) >> 4) - (P_c(x+i, y+j) >> 4)), a 12-bit
+   difference.
+   With wL = ``SadWeightLuma`` and wC = (32 - wL) >> 1 (0 when wL > 32), the
+   weighted SAD is S = sum over the nine offsets of wL d_1 + wC (d_0 + d_2),
+   and m = min(4095, (S x ``SadMultipler``) >> 8).
+
+2. **Alpha LUT.** With k = m >> 9 and f = m mod 512, and L_n the low 11 bits
+   of ``AlphaLutValue[n]``, a0 = L_k + ROUND((L_(k+1) - L_k) f, 9), with the
+   alpha calculation rounding, then a0 = min(a0, 1024).
+
+3. **Clamp and cap.** For the luma channel, b = min(max(a0, ``AlphaMinLuma``),
+   ``AlphaMaxLuma``) when ``AlphaClip`` is set, else a0; then b = min(b, 1024).
+   With ``AlphaTempRestrict`` set, e = min(b, PA(x, y) + ``AlphaTempIncCap``),
+   else e = b. The chroma channels do the same with ``AlphaMinChroma`` and
+   ``AlphaMaxChroma``, giving their own e. The luma e is the value written to
+   the alpha surface at (x, y).
+
+4. **IIR scale.** alpha = min(1024, ROUND(e x ``AlphaScaleIir``, 10)), with the
+   alpha calculation rounding, per luma and chroma.
+
+5. **Beta.** beta = ``BetaMax`` if alpha >= ``BetaX1``; otherwise ``BetaMin`` if
+   alpha <= ``BetaX2``; otherwise ``BetaMax`` - ROUND((``BetaX1`` - alpha) x
+   ``BetaCalcStep``, 5) with the beta calculation rounding, clamped to
+   [0, 1024]. Beta is also limited to 1024 in the first two cases.
+
+6. **Bilateral filter.** See the next section; it gives F_c from the 5x5
+   neighbourhood of C_c.
+
+7. **Spatial blend.** With ``BetaBlend`` set,
+   s_c = C_c(x, y) + ROUND(beta (F_c - C_c(x, y)), 10) with the spatial blend
+   rounding; otherwise s_c = C_c(x, y).
+
+8. **Temporal blend.** With ``AlphaBlend`` set,
+   o_c = s_c + ROUND(alpha (P_c(x, y) - s_c), 10) with the temporal blend
+   rounding; otherwise o_c = s_c. The results stay in [0, 65535].
+
+9. **Output.** Each o_c becomes an n-bit code (n = 8, or 10 for A2R10G10B10)
+   as round(o_c (2^n - 1) / 65535), computed exactly: ``TnrOutGRoundMode`` 0
+   truncates, and 1 and 2 round to nearest (these never meet a tie, since
+   65535 is odd). Mode 3 (stochastic) is not available for TNR.
+
+Steps 2 to 5 use the luma values for channel 1 and the chroma values for
+channels 0 and 2.
+
+Bilateral filter
+~~~~~~~~~~~~~~~~
+
+The filter of channel c at (x, y) weighs the 25 values v = C_c(x+i, y+j),
+i and j from -2 to 2, with the table of the channel's class (luma c0 to c5 in
+``BilateralDomainCoeffTable`` bytes 0 to 5, chroma in bytes 6 to 11; range
+tables and shifts likewise). The domain coefficient is picked by distance:
+
+.. code-block:: text
+
+   c5 c4 c3 c4 c5
+   c4 c2 c1 c2 c4
+   c3 c1 c0 c1 c3
+   c4 c2 c1 c2 c4
+   c5 c4 c3 c4 c5
+
+This is the symmetric form, coefficient index by i^2 + j^2 (0, 1, 2, 4, 5, 8
+give c0 to c5). The reference's drawing differs in three corners; we use the
+symmetric one.
+
+* Domain weight D = the coefficient when ``BilateralDomain`` is set, else 256.
+* Range weight R = table[min(63, abs((v >> 4) - (C_c(x, y) >> 4)) >> shift)]
+  when ``BilateralRange`` is set, else 256, with the 64-entry range table
+  and ``BilateralRange*Shift`` of the class.
+* Tap weight w = (D x R) >> 8, from 0 to 256.
+
+With Wsum = sum of w (at most 6,400) and Ssum = sum of w v, F_c = C_c(x, y)
+when Wsum is 0. Otherwise F_c = min(65535, (Ssum x r1 + 2^(23+e)) >> (24+e)),
+where r1 approximates 2^24 / (Wsum / 2^e) by a 128-entry table and one
+Newton step, exactly as follows:
+
+* e = floor(log2 Wsum), from 0 to 12, and n = Wsum << (12 - e), from 4096
+  to 8191;
+* i = (n >> 5) mod 128 and r0 = T[i] = floor((2^25 + b) / (2 b)) with
+  b = 257 + 2 i (so T[0] = 65281 and T[127] = 32832);
+* d = 2^29 - n r0, then r1 = (r0 (d >> 10)) >> 10.
+
+r1 never exceeds 2^24 and is low by at most 1.8e-5 relative, so F_c can fall
+one 16-bit code below the rounded weighted mean. For example, Wsum = 1 gives
+n = 4096, i = 0, r0 = 65281, d = 269,479,936 and r1 = 16,776,961, so a lone
+weight on the value 65535 gives F_c = 65534.
+
+Tiles, lag and apron
+~~~~~~~~~~~~~~~~~~~~
+
+TNR handles the image in the tiles of the composition but lags them by two
+pixels, because a 5x5 window needs pixels of the tiles to the right and
+below. For tile (tx, ty) it produces the pixels with
+max(0, tx - 2) <= x < tx + 62 and max(0, ty - 2) <= y < ty + 30; a tile at
+the right edge of the image extends its columns to W and one at the bottom
+extends its rows to H. Each pixel of the image is produced exactly once.
+
+The two columns on the left come from the four columns of the previous tile
+kept on chip. The rows above come from the apron scratch surface: every tile
+that has a tile below it (ty + 32 < H) writes its composed input of rows
+ty + 28 to ty + 31 and columns tx - 4 to tx + 63 there, and the tile below
+reads them back. Apron row r (0 to 3) of tile (tx, ty), with tile row
+q = ty / 32 and tile column t = tx / 64, lives at
+
+``ApronAddr + (4 (q mod 2) + r) x ApronPitch + 544 t + 8 k``
+
+for k = 0 to 67, pixel k holding column tx - 4 + k as R, G, B 16-bit codes
+at bytes 0, 2 and 4 and zero at bytes 6 and 7. Pixels whose column lies
+outside [0, W) are not written. ``ApronPitch`` must hold 544 bytes per tile
+column, and the scratch surface takes 8 x ``ApronPitch`` bytes. The tile below
+reads the 17 words of each of its four apron rows (also those never written,
+whose contents it ignores) only once every write of the TNR client up to the
+last apron write of that tile has its B response, or has been dropped by an
+abort or error.
+
+Reads, writes and their order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+TNR reads the previous frame, the previous alpha and the apron through their
+own read IDs (see "AXI IDs"). It reads only 32-byte words that hold pixels
+of the image (rows 0 to H - 1, words holding columns 0 to W - 1) and words of
+the apron scratch surface. The TNR frame and apron writes go through the write
+DMA's TNR client and the alpha surface through its alpha client, arbitrated
+with the output client by the weights ``WeightOut``, ``WeightTnr`` and
+``WeightAlpha``. TNR writes each byte of the TNR frame and alpha surface
+exactly once; pixels outside the image are never written. The order of
+writes across the output, TNR frame, alpha and apron surfaces is free. The
+surfaces of one job must not overlap one another or any source, and the
+result is undefined otherwise.
+
+Abort, errors and reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An error response on a TNR read ends the job in bus error (READ_BUS); the
+data is used as if valid. Abort and errors take the common path: tiles
+already started reach TNR, TNR processes them, and its writes that have not
+been issued are dropped, which also releases any apron read waiting for
+them. The job completes once TNR holds no tile and no TNR read or write is
+outstanding, so the next job always starts. After an abort or error the TNR
+frame, alpha and apron surfaces are undefined. Reset clears all TNR state.
+
+TNR checks
+~~~~~~~~~~
+
+These job-level checks apply when ``TnrEn`` is set, besides the ones above.
+
+============= ===================================================================
+code          rule
+============= ===================================================================
+FEATURE       the build has TNR
+TNR_CONFIG    target equal to the output image, ``SubFrameEn`` clear, no output
+              flip or transpose
+FORMAT        ``TnrOutFormat`` is one of the five formats of the surface table
+RESERVED_ENUM ``TnrSrcSel`` is not a reserved hub code and
+              ``TnrBitDepthUpConvMode`` is not 3
+FEATURE       ``TnrOutGRoundMode`` is not 3, and ``AlphaSmooth``,
+              ``AlphaFastRecoverLutEn``, ``LegacyModeEn`` and ``PowerSave8BEn``
+              are clear
+ALIGNMENT     TNR frame, previous frame, alpha and apron addresses and pitches
+              are multiples of 32 bytes; the TNR frame and previous pitches
+              hold 4 W bytes, the alpha pitch 2 W, the apron pitch
+              544 x ceil(W / 64)
+============= ===================================================================
+
+A rotated camera in a TNR job is turned by its slot's own ``SlotFlipX``,
+``SlotFlipY`` and ``SlotTranspose``.
 
 Performance
 -----------
