@@ -16,6 +16,7 @@ module afl_tile_sched
 );
 
   localparam int unsigned CreditW = $clog2(PASS_CREDITS + 1);
+  localparam int unsigned SlotIndexW = $clog2(NUM_SLOTS);
 
   typedef struct packed {
     afl_coord_t x;
@@ -47,7 +48,7 @@ module afl_tile_sched
   logic [NUM_SLOTS-1:0] issue_pass_q;
   afl_box_t [NUM_SLOTS-1:0] issue_box_q;
   logic issue_started_q;
-  logic [SLOT_W-1:0] issue_slot;
+  logic [SlotIndexW-1:0] issue_slot;
   logic [NUM_SLOTS-1:0] issue_rest;
   logic issue_background;
   logic issue_last;
@@ -145,12 +146,12 @@ module afl_tile_sched
     issue_slot = '0;
     for (int unsigned k = 0; k < NUM_SLOTS; k++) begin
       if (issue_pass_q[(NUM_SLOTS-1-k)]) begin
-        issue_slot = SLOT_W'((NUM_SLOTS - 1 - k));
+        issue_slot = SlotIndexW'((NUM_SLOTS - 1 - k));
       end
     end
     issue_rest = issue_pass_q;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      if (issue_slot == SLOT_W'(s)) begin
+      if (issue_slot == SlotIndexW'(s)) begin
         issue_rest[s] = 1'b0;
       end
     end
@@ -195,7 +196,7 @@ module afl_tile_sched
     pass.tile_y = issue_tile_q.y;
     pass.tile_box = issue_tile_q.box;
     pass.pass_box = issue_background ? issue_tile_q.box : issue_box_q[issue_slot];
-    pass.slot = issue_slot;
+    pass.slot = SLOT_W'(issue_slot);
     pass.background = issue_background;
     pass.first = !issue_started_q;
     pass.last = issue_last;
