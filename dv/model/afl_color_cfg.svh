@@ -83,6 +83,15 @@ class afl_color_math;
     return sign ? -value : value;
   endfunction
 
+  // Finite FP16 of magnitude below threshold * 2^-13
+  static function bit abs_below(bit [15:0] h, bit [5:0] threshold);
+    bit sign;
+    longint unsigned significand;
+    int exponent;
+    afl_fp16::decode(h, sign, significand, exponent);
+    return (significand << (exponent + 24)) < (longint'(threshold) << 11);
+  endfunction
+
   static function int to_s5_16(real value);
     real scaled = value * 65536.0;
     if (scaled > 2147483647.0) return 32'h7FFF_FFFF;
@@ -196,6 +205,22 @@ class afl_curve;
     return 1.0;
   endfunction
 
+  // Normalized light of entry `index` when the curve is read by a light address (octave segments)
+  function real light_position(int unsigned channel, int unsigned index);
+    int unsigned base = 0;
+    for (int unsigned k = 0; k < 16; k++) begin
+      int unsigned count = 1 << lns[channel][k];
+      real part;
+      if (index < base + count) begin
+        part = real'(index - base) / real'(count);
+        if (k == 0) return part * $pow(2.0, -15);
+        return $pow(2.0, real'(k) - 16.0) * (1.0 + part);
+      end
+      base += count;
+    end
+    return 1.0;
+  endfunction
+
   // Same spacing in every segment, filling the whole table
   function void uniform_layout();
     int unsigned per_segment = (size - 1) / 16;
@@ -244,9 +269,11 @@ class afl_curve;
     lns[to] = lns[from];
   endfunction
 
-  // Entries sampled from a shape at their layout positions
-  function void fill(afl_curve_shape shape);
-    foreach (value[c]) foreach (value[c][i]) value[c][i] = shape.entry(position(c, i), c);
+  // Entries sampled from a shape at their code or light positions
+  function void fill(afl_curve_shape shape, bit light = 1'b0);
+    foreach (value[c])
+    foreach (value[c][i])
+    value[c][i] = shape.entry(light ? light_position(c, i) : position(c, i), c);
   endfunction
 
   function void fill_random();

@@ -243,6 +243,7 @@ class afl_ref_model;
 
     warn_unpack  = 3'b000;
     warn_blender = 3'b000;
+    color.start_job(job);
     job.written_box(left, top, right, bottom);
     for (int y = top; y < bottom; y++) begin
       for (int x = left; x < right; x++) begin
@@ -275,7 +276,7 @@ class afl_ref_model;
           default: ;
         endcase
 
-        format_pixel(job, pixel, bytes, alpha_lanes);
+        color.out_pixel(this, job, pixel, bytes, alpha_lanes);
         address = afl_addr_t'(job.out_addr + longint'(y) * job.out_pitch + longint'(x) * bytes_per_pixel);
         for (int i = 0; i < bytes_per_pixel; i++) begin
           if (job.alpha_fill_mode == FILL_DESTINATION && alpha_lanes[i]) continue;

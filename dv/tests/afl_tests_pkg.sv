@@ -17,6 +17,7 @@ package afl_tests_pkg;
   `include "afl_error_tests.svh"
   `include "afl_reset_tests.svh"
   `include "afl_review_tests.svh"
+  `include "afl_color_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -48,6 +49,15 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_queued_config_error_order_test)
     `AFL_ADD_TEST(afl_abort_idle_test)
     `AFL_ADD_TEST(afl_report_queue_test)
+    `AFL_ADD_TEST(afl_color_model_selftest)
+    `AFL_ADD_TEST(afl_color_random_test)
+    `AFL_ADD_TEST(afl_color_accuracy_test)
+    `AFL_ADD_TEST(afl_color_lut_corners_test)
+    `AFL_ADD_TEST(afl_color_overflow_test)
+    `AFL_ADD_TEST(afl_color_curve_change_test)
+    `AFL_ADD_TEST(afl_color_table_abort_test)
+    `AFL_ADD_TEST(afl_color_table_error_test)
+    `AFL_ADD_TEST(afl_color_curves_4layer_test)
 `endif
   endfunction
 
