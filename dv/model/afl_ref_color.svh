@@ -26,6 +26,17 @@ class afl_color_tables;
 
 endclass
 
+// Results of a curve lookup
+typedef enum int {
+  CURVE_P,
+  CURVE_CODE,
+  CURVE_FP32
+} afl_curve_result_e;
+
+localparam int P_WIDTH = 28;
+localparam int CODE_WIDTH = 20;
+localparam bit [31:0] FP32_NAN = 32'h7FC0_0000;
+
 class afl_ref_color;
 
   // {NaN, -Inf, +Inf} of the colour stages over the last job
@@ -52,6 +63,121 @@ class afl_ref_color;
   endfunction
 
   // ------------------------------------------------------------------
+  // FP32 on integers
+
+  static function bit f32_is_nan(bit [31:0] f);
+    return f[30:23] == 8'hFF && f[22:0] != 0;
+  endfunction
+
+  static function bit f32_is_inf(bit [31:0] f);
+    return f[30:23] == 8'hFF && f[22:0] == 0;
+  endfunction
+
+  static function bit [2:0] flags32(bit [31:0] f);
+    if (f32_is_nan(f)) return 3'b100;
+    if (f32_is_inf(f)) return f[31] ? 3'b010 : 3'b001;
+    return 3'b000;
+  endfunction
+
+  // Finite value is (-1)^sign * significand * 2^exponent
+  static function void f32_decode(bit [31:0] f, output bit sign,
+                                  output longint unsigned significand, output int exponent);
+    sign = f[31];
+    if (f[30:23] == 0) begin
+      significand = longint'(f[22:0]);
+      exponent = -149;
+    end else begin
+      significand = longint'({1'b1, f[22:0]});
+      exponent = int'(f[30:23]) - 150;
+    end
+  endfunction
+
+  // FP16 held exactly in FP32, NaN payload kept
+  static function bit [31:0] widen(bit [15:0] h);
+    bit sign;
+    longint unsigned significand;
+    int exponent;
+    if (afl_fp16::is_nan(h)) return {h[15], 8'hFF, h[9:0], 13'd0};
+    if (afl_fp16::is_inf(h)) return {h[15], 8'hFF, 23'd0};
+    if (h[14:0] == 0) return {h[15], 31'd0};
+    afl_fp16::decode(h, sign, significand, exponent);
+    return round32(sign, 128'(significand), exponent);
+  endfunction
+
+  static function int msb128(bit [127:0] value);
+    for (int i = 127; i >= 0; i--) if (value[i]) return i;
+    return -1;
+  endfunction
+
+  // RNE of sign * magnitude * 2^scale to FP32; zero gives +0
+  static function bit [31:0] round32(bit sign, bit [127:0] magnitude, int scale);
+    int top = msb128(magnitude);
+    int quantum;
+    int shift;
+    bit [127:0] kept;
+    bit [127:0] rest;
+    bit [127:0] half;
+    int field;
+    if (top < 0) return 32'h0000_0000;
+    quantum = top + scale - 23;
+    if (quantum < -149) quantum = -149;
+    shift = quantum - scale;
+    if (shift <= 0) kept = magnitude << (-shift);
+    else if (shift > 126) kept = 0;
+    else begin
+      kept = magnitude >> shift;
+      rest = magnitude & ((128'd1 << shift) - 1);
+      half = 128'd1 << (shift - 1);
+      if (rest > half || (rest == half && kept[0])) kept++;
+    end
+    if (kept == 128'd1 << 24) begin
+      kept = 128'd1 << 23;
+      quantum++;
+    end
+    if (kept == 0) return {sign, 31'd0};
+    if (kept < (128'd1 << 23)) return {sign, 8'd0, kept[22:0]};
+    field = quantum + 150;
+    if (field >= 255) return {sign, 8'hFF, 23'd0};
+    return {sign, field[7:0], kept[22:0]};
+  endfunction
+
+  // RNE of sign * magnitude * 2^scale to FP16 for magnitudes of up to 128 bits
+  static function bit [15:0] round16(bit sign, bit [127:0] magnitude, int scale);
+    int top = msb128(magnitude);
+    int drop;
+    bit sticky;
+    bit [127:0] kept;
+    if (top < 0) return 16'h0000;
+    if (top <= 60) return afl_fp16::round_scaled(sign, longint'(magnitude[63:0]), scale);
+    drop = top - 60;
+    kept = magnitude >> drop;
+    sticky = (magnitude & ((128'd1 << drop) - 1)) != 0;
+    return afl_fp16::round_scaled(sign, longint'(kept[63:0]) | longint'(sticky), scale + drop);
+  endfunction
+
+  // FP32 to FP16, round to nearest even; 65520 and above give an infinity
+  static function bit [15:0] narrow(bit [31:0] f);
+    bit sign;
+    longint unsigned significand;
+    int exponent;
+    if (f32_is_nan(f)) return {f[31], 5'h1F, 1'b1, f[21:13]};
+    if (f32_is_inf(f)) return {f[31], 15'h7C00};
+    if (f[30:0] == 0) return {f[31], 15'd0};
+    f32_decode(f, sign, significand, exponent);
+    return round16(sign, 128'(significand), exponent);
+  endfunction
+
+  // KEEP, SET_ZERO or CLIP on an FP32 value
+  static function bit [31:0] special32(bit [31:0] f, bit [1:0] mode);
+    if (mode == 2'd1 && (f32_is_nan(f) || f32_is_inf(f))) return 32'h0000_0000;
+    if (mode == 2'd2) begin
+      if (f32_is_nan(f)) return 32'h0000_0000;
+      if (f32_is_inf(f)) return f[31] ? 32'hC77F_E000 : 32'h477F_E000;
+    end
+    return f;
+  endfunction
+
+  // ------------------------------------------------------------------
   // Conversions
 
   // F(v) = RNE(v / 65535) as FP16 for any signed code
@@ -64,116 +190,85 @@ class afl_ref_color;
     return half;
   endfunction
 
-  static function int saturate20(longint value);
-    if (value > 524287) return 524287;
-    if (value < -524288) return -524288;
-    return int'(value);
-  endfunction
-
-  static function int msb128(bit [127:0] value);
-    for (int i = 127; i >= 0; i--) if (value[i]) return i;
-    return -1;
-  endfunction
-
-  // RNE of sign * magnitude * 2^scale for a magnitude of up to 128 bits
-  static function bit [15:0] round_wide(bit sign, bit [127:0] magnitude, int scale);
-    int top = msb128(magnitude);
-    int drop;
-    bit sticky;
-    bit [127:0] kept;
-    if (top < 0) return 16'h0000;
-    if (top <= 60) return afl_fp16::round_scaled(sign, longint'(magnitude[63:0]), scale);
-
-    // keep 61 bits and fold the rest into a sticky bit
-    drop = top - 60;
-    kept = magnitude >> drop;
-    sticky = (magnitude & ((128'd1 << drop) - 1)) != 0;
-    return afl_fp16::round_scaled(sign, longint'(kept[63:0]) | longint'(sticky), scale + drop);
+  static function longint saturate(longint value, int width);
+    longint top = (64'sd1 <<< (width - 1)) - 1;
+    if (value > top) return top;
+    if (value < -top - 1) return -top - 1;
+    return value;
   endfunction
 
   // ------------------------------------------------------------------
   // Matrices
 
-  static function int fixed_matrix(int matrix[12], int row, int inputs[3]);
+  // Code (20-bit) or P (28-bit) matrix
+  static function longint fixed_matrix(int matrix[12], int row, longint inputs[3],
+                                       int width = CODE_WIDTH);
     longint sum = longint'(matrix[4*row+3]) * 65536;
-    for (int j = 0; j < 3; j++) sum += longint'(matrix[4*row+j]) * longint'(inputs[j]);
-    return saturate20((sum + 32768) >>> 16);
+    for (int j = 0; j < 3; j++) sum += longint'(matrix[4*row+j]) * inputs[j];
+    return saturate((sum + 32768) >>> 16, width);
   endfunction
 
-  // Exact sum in units of 2^-40, one rounding, the blender's special-value rules
-  static function bit [15:0] half_matrix(int matrix[12], int row, bit [15:0] inputs[3]);
+  // Exact sum of FP32 inputs, one rounding to FP32 (half = 0) or FP16 (half = 1) as a pattern
+  static function bit [31:0] float_matrix(int matrix[12], int row, bit [31:0] inputs[3],
+                                          bit half);
     bit positive_inf = 1'b0;
     bit negative_inf = 1'b0;
-    bit signed [127:0] sum = 128'(signed'(longint'(matrix[4*row+3]))) <<< 24;
-    bit signed [127:0] term;
+    bit signed [255:0] sum = 256'(signed'(longint'(matrix[4*row+3]))) <<< 149;
+    bit signed [255:0] term;
+    bit [255:0] magnitude;
+    int scale = -165;
+    int top;
+    bit [15:0] narrow_result;
+    bit [31:0] result;
     bit sign;
     longint unsigned significand;
     int exponent;
     for (int j = 0; j < 3; j++) begin
       int coefficient = matrix[4*row+j];
-      if (afl_fp16::is_nan(inputs[j])) return 16'h7E00;
-      if (afl_fp16::is_inf(inputs[j])) begin
-        if (coefficient == 0) return 16'h7E00;
-        if (inputs[j][15] ^ (coefficient < 0)) negative_inf = 1'b1;
+      if (f32_is_nan(inputs[j])) return half ? 32'(16'h7E00) : FP32_NAN;
+      if (f32_is_inf(inputs[j])) begin
+        if (coefficient == 0) return half ? 32'(16'h7E00) : FP32_NAN;
+        if (inputs[j][31] ^ (coefficient < 0)) negative_inf = 1'b1;
         else positive_inf = 1'b1;
         continue;
       end
-      afl_fp16::decode(inputs[j], sign, significand, exponent);
-      term = 128'(signed'(longint'(coefficient))) * 128'(signed'(significand));
-      term = term <<< (exponent + 24);
+      f32_decode(inputs[j], sign, significand, exponent);
+      term = 256'(signed'(longint'(coefficient))) * 256'(signed'(significand));
+      term = term <<< (exponent + 149);
       sum += sign ? -term : term;
     end
-    if (positive_inf && negative_inf) return 16'h7E00;
-    if (positive_inf) return 16'h7C00;
-    if (negative_inf) return 16'hFC00;
-    if (sum < 0) return round_wide(1'b1, 128'(-sum), -40);
-    return round_wide(1'b0, 128'(sum), -40);
+    if (positive_inf && negative_inf) return half ? 32'(16'h7E00) : FP32_NAN;
+    if (positive_inf) return half ? 32'(16'h7C00) : 32'h7F80_0000;
+    if (negative_inf) return half ? 32'(16'hFC00) : 32'hFF80_0000;
+
+    // units of 2^-165; past 120 bits the low bits fold into a sticky bit
+    sign = sum < 0;
+    magnitude = sign ? 256'(-sum) : 256'(sum);
+    top = 255;
+    while (top > 0 && !magnitude[top]) top--;
+    if (top > 120) begin
+      bit sticky = (magnitude & ((256'd1 << (top - 120)) - 1)) != 0;
+      magnitude = (magnitude >> (top - 120)) | 256'(sticky);
+      scale += top - 120;
+    end
+    if (half) return 32'(round16(sign, magnitude[127:0], scale));
+    result = round32(sign, magnitude[127:0], scale);
+    if (result[30:0] >= 32'h477F_F000) return {sign, 8'hFF, 23'd0};
+    return result;
   endfunction
 
   // ------------------------------------------------------------------
   // Segmented LUT lane
 
   static function void segment_index(afl_curve curve, int unsigned channel, int unsigned segment,
-                                     int unsigned position, output int unsigned index,
-                                     output int unsigned fraction);
+                                     longint unsigned position, int unsigned bits,
+                                     output int unsigned index, output longint unsigned fraction);
     int unsigned base = 0;
-    int unsigned scaled;
+    longint unsigned scaled;
     for (int unsigned k = 0; k < segment; k++) base += 1 << curve.lns[channel][k];
     scaled = position << curve.lns[channel][segment];
-    index = base + (scaled >> 12);
-    fraction = scaled & 12'hFFF;
-  endfunction
-
-  // Entry at index with interpolation; FP16 results are bit patterns
-  static function int entry_value(afl_curve curve, int unsigned channel, int unsigned index,
-                                  int unsigned fraction, int unsigned valid, bit interp,
-                                  bit half, bit negate);
-    int unsigned intervals = curve.size - 1;
-    int unsigned last = (valid == 0 || valid - 1 > intervals) ? intervals : valid - 1;
-    bit [15:0] first = curve.value[channel][index > last ? last : index];
-    bit [15:0] next = curve.value[channel][index + 1 > last ? last : index + 1];
-    int result;
-    bit [15:0] half_result;
-    longint first_scaled;
-    longint next_scaled;
-    longint blend;
-    if (!half) begin
-      result = int'(first);
-      if (interp && fraction != 0)
-        result = int'(first) + ((int'(next) - int'(first)) * int'(fraction) + 2048 >>> 12);
-      return negate ? -result : result;
-    end
-    half_result = first;
-    if (interp && fraction != 0 && !afl_fp16::is_nan(first) && !afl_fp16::is_inf(first) &&
-        !afl_fp16::is_nan(next) && !afl_fp16::is_inf(next)) begin
-      first_scaled = scaled_half(first);
-      next_scaled = scaled_half(next);
-      blend = 4096 * first_scaled + (next_scaled - first_scaled) * longint'(fraction);
-      half_result = blend < 0 ? afl_fp16::round_scaled(1'b1, longint'(-blend), -36) :
-          afl_fp16::round_scaled(1'b0, longint'(blend), -36);
-    end
-    if (negate) half_result[15] = ~half_result[15];
-    return int'(half_result);
+    index = base + int'(scaled >> bits);
+    fraction = scaled & ((64'd1 << bits) - 1);
   endfunction
 
   // Exact value of a finite FP16 times 2^24
@@ -187,105 +282,158 @@ class afl_ref_color;
     return sign ? -value : value;
   endfunction
 
-  // Lookup with a code address from fixed-point v
-  static function int code_lookup(afl_curve curve, int unsigned channel, int value,
-                                  int unsigned valid, bit interp, bit mirror, bit half,
-                                  bit direct = 1'b0, bit direct_round = 1'b0);
+  // Entry pair at index, interpolated; FP32 results are bit patterns
+  static function longint entry_value(afl_curve curve, int unsigned channel, int unsigned index,
+                                      longint unsigned fraction, int unsigned bits,
+                                      int unsigned valid, bit interp, afl_curve_result_e kind,
+                                      bit negate);
+    int unsigned intervals = curve.size - 1;
+    int unsigned last = (valid == 0 || valid - 1 > intervals) ? intervals : valid - 1;
+    bit [15:0] first = curve.value[channel][index > last ? last : index];
+    bit [15:0] next = curve.value[channel][index + 1 > last ? last : index + 1];
+    longint r = interp ? longint'(fraction) : 0;
+    longint difference = longint'(next) - longint'(first);
+    longint result;
+    bit [31:0] single;
+    bit signed [127:0] blend;
+    case (kind)
+      CURVE_P: begin
+        result = 256 * longint'(first) + ((difference * r * (64'sd1 <<< (20 - bits)) + 2048) >>> 12);
+        return negate ? -result : result;
+      end
+      CURVE_CODE: begin
+        result = longint'(first) +
+            ((difference * r * (64'sd1 <<< (20 - bits)) + (64'sd1 <<< 19)) >>> 20);
+        return negate ? -result : result;
+      end
+      default: begin
+        if (afl_fp16::is_nan(first) || afl_fp16::is_inf(first) || afl_fp16::is_nan(next) ||
+            afl_fp16::is_inf(next))
+          single = afl_fp16::is_nan(first) ? FP32_NAN : widen(first);
+        else begin
+          blend = (128'(signed'(scaled_half(first))) <<< bits) +
+              128'(signed'(scaled_half(next) - scaled_half(first))) * 128'(signed'(r));
+          single = blend < 0 ? round32(1'b1, 128'(-blend), -24 - int'(bits)) :
+              round32(1'b0, 128'(blend), -24 - int'(bits));
+        end
+        if (negate) single[31] = ~single[31];
+        return longint'(single);
+      end
+    endcase
+  endfunction
+
+  // Lookup with a code address from a value with `width` fraction bits
+  static function longint code_lookup(afl_curve curve, int unsigned channel, longint value,
+                                      int unsigned width, int unsigned valid, bit interp,
+                                      bit mirror, afl_curve_result_e kind, bit direct = 1'b0,
+                                      bit direct_round = 1'b0);
     bit negate = value < 0 && mirror;
-    int magnitude = value >= 0 ? value : (mirror ? -value : 0);
+    longint magnitude = value >= 0 ? value : (mirror ? -value : 0);
+    int unsigned bits = width - 4;
     int unsigned index;
-    int unsigned fraction;
-    if (magnitude >= 65536) begin
+    longint unsigned fraction;
+    if (magnitude >= (64'sd1 <<< width)) begin
       index = curve.size - 1;
       fraction = 0;
     end else if (direct) begin
-      index = (magnitude + (direct_round ? 128 : 0)) >> 8;
+      index = int'((magnitude + (direct_round ? 128 : 0)) >>> 8);
       fraction = 0;
     end else begin
-      segment_index(curve, channel, magnitude >> 12, magnitude & 12'hFFF, index, fraction);
+      segment_index(curve, channel, int'(magnitude >>> bits), longint'(magnitude) & ((64'd1 << bits) - 1),
+                    bits, index, fraction);
     end
-    return entry_value(curve, channel, index, fraction, valid, interp, half, negate);
+    return entry_value(curve, channel, index, fraction, bits, valid, interp, kind, negate);
   endfunction
 
-  // Lookup with a light address from FP16 x and normalization factor F
-  static function int light_lookup(afl_curve curve, int unsigned channel, bit [15:0] x,
-                                   bit [31:0] norm, int unsigned valid, bit interp, bit mirror,
-                                   bit half, bit direct = 1'b0, bit direct_round = 1'b0);
+  // Lookup with a light address from FP32 x and normalization factor F
+  static function longint light_lookup(afl_curve curve, int unsigned channel, bit [31:0] x,
+                                       bit [31:0] norm, bit interp, bit mirror,
+                                       afl_curve_result_e kind, bit direct = 1'b0,
+                                       bit direct_round = 1'b0);
     bit negate = 1'b0;
     bit at_end = 1'b0;
-    bit [15:0] magnitude = x;
+    bit [31:0] magnitude = x;
     bit sign;
     longint unsigned significand;
     int exponent;
-    longint unsigned product;
+    bit [127:0] product;
+    longint unsigned light;
     int top;
     int unsigned index;
-    int unsigned fraction;
-    if (afl_fp16::is_nan(x)) magnitude = 16'h0000;
-    else if (x[15]) begin
-      magnitude = mirror ? {1'b0, x[14:0]} : 16'h0000;
+    longint unsigned fraction;
+    if (f32_is_nan(x)) magnitude = 32'h0000_0000;
+    else if (x[31]) begin
+      magnitude = mirror ? {1'b0, x[30:0]} : 32'h0000_0000;
       negate = mirror;
     end
-    if (afl_fp16::is_inf(magnitude)) at_end = 1'b1;
+    if (f32_is_inf(magnitude)) at_end = 1'b1;
     else begin
-      afl_fp16::decode(magnitude, sign, significand, exponent);
-      product = significand * longint'(norm);
-      product = exponent >= 0 ? product << exponent : product >> (-exponent);
-      if (product >= 64'h1_0000_0000) at_end = 1'b1;
+      f32_decode(magnitude, sign, significand, exponent);
+      product = 128'(significand) * 128'(norm);
+      if (exponent >= 0) begin
+        if (exponent > 40) at_end = product != 0;
+        else product = product << exponent;
+      end else begin
+        product = exponent < -120 ? 0 : product >> (-exponent);
+      end
+      if (product >= 128'h1_0000_0000) at_end = 1'b1;
+      light = longint'(product[63:0]);
     end
     if (at_end) begin
       index = curve.size - 1;
       fraction = 0;
     end else if (direct) begin
-      index = int'((product + (direct_round ? 64'd32768 : 64'd0)) >> 24);
+      index = int'((light + (direct_round ? 64'd32768 : 64'd0)) >> 24);
       fraction = 0;
-    end else if (product < 64'h2_0000) begin
-      segment_index(curve, channel, 0, int'((product >> 5) & 12'hFFF), index, fraction);
+    end else if (light < 64'h2_0000) begin
+      segment_index(curve, channel, 0, light * 8, 20, index, fraction);
     end else begin
-      top = afl_fp16::msb(product);
-      segment_index(curve, channel, top - 16, int'((product >> (top - 12)) & 12'hFFF), index,
-                    fraction);
+      top = afl_fp16::msb(light);
+      segment_index(curve, channel, top - 16,
+                    top >= 20 ? (light - (64'd1 << top)) >> (top - 20) :
+                    (light - (64'd1 << top)) << (20 - top), 20, index, fraction);
     end
-    return entry_value(curve, channel, index, fraction, valid, interp, half, negate);
+    return entry_value(curve, channel, index, fraction, 20, CURVE_ENTRIES, interp, kind, negate);
   endfunction
 
   // ------------------------------------------------------------------
-  // Tone map
+  // Tone map on P values
 
-  static function int ratio(int numerator, int denominator);
-    return int'((longint'(numerator) * 65536) / longint'(denominator));
+  static function longint ratio(longint numerator, longint denominator);
+    return (numerator * 65536) / denominator;
   endfunction
 
-  static function longint region_factor(int r, bit [8:0] weight0, bit [8:0] weight1,
+  static function longint region_factor(longint r, bit [8:0] weight0, bit [8:0] weight1,
                                         bit [7:0] threshold);
-    longint above = longint'(r) - 256 * longint'(threshold);
+    longint above = r - 256 * longint'(threshold);
     if (above < 0) above = 0;
     return (longint'(weight0) * r + longint'(weight1) * above + 128) >>> 8;
   endfunction
 
-  static function longint blend_factor(longint low, longint high, int x, int start, int stop);
-    longint span = stop - start;
-    longint weight = (longint'(x - start) * ((64'd1 << 24) / span)) >>> 8;
+  static function longint blend_factor(longint low, longint high, longint x, longint start,
+                                       longint stop);
+    longint weight = ((x - start) * ((64'sd1 <<< 24) / (stop - start))) >>> 8;
     return low + (((high - low) * weight + 32768) >>> 16);
   endfunction
 
-  static function void tone_map(afl_slot_color color, ref int value[3]);
-    int t = value[1] < 0 ? 0 : (value[1] > 65535 ? 65535 : value[1]);
-    int tone = code_lookup(color.tone, 1, value[1], color.tone_valid, color.tone_interp, 1'b0,
-                           1'b0);
-    int lower = t < tone ? t : tone;
-    int upper = t < tone ? tone : t;
-    int r;
-    int x = t >> 2;
+  static function void tone_map(afl_slot_color color, ref longint value[3]);
+    longint t = value[1] < 0 ? 0 : (value[1] > 64'h0FF_FFFF ? 64'h0FF_FFFF : value[1]);
+    longint tone = code_lookup(color.tone, 1, value[1], 24, color.tone_valid, color.tone_interp,
+                               1'b0, CURVE_P);
+    longint positive = tone < 0 ? 0 : tone;
+    longint lower = t < positive ? t : positive;
+    longint upper = t < positive ? positive : t;
+    longint r;
+    longint x = t >>> 10;
     longint factor[3];
     longint g;
     case (color.cc_mode)
       2'd0: r = upper == 0 ? 65536 : ratio(lower, upper);
-      2'd1: r = upper == 0 ? 65536 : ratio(tone, upper);
+      2'd1: r = upper == 0 ? 65536 : ratio(positive, upper);
       2'd2: begin
-        if (t == 0) r = tone == 0 ? 65536 : 131071;
+        if (t == 0) r = positive == 0 ? 65536 : 131071;
         else begin
-          r = ratio(tone, t);
+          r = ratio(positive, t);
           if (r > 131071) r = 131071;
         end
       end
@@ -293,95 +441,83 @@ class afl_ref_color;
     endcase
     for (int i = 0; i < 3; i++)
     factor[i] = region_factor(r, color.cc_weight0[i], color.cc_weight1[i], color.cc_threshold[i]);
-    if (x <= int'(color.lt_end)) g = factor[0];
-    else if (x < int'(color.mt_start))
-      g = blend_factor(factor[0], factor[1], x, int'(color.lt_end), int'(color.mt_start));
-    else if (x <= int'(color.mt_end)) g = factor[1];
-    else if (x < int'(color.ht_start))
-      g = blend_factor(factor[1], factor[2], x, int'(color.mt_end), int'(color.ht_start));
+    if (x <= longint'(color.lt_end)) g = factor[0];
+    else if (x < longint'(color.mt_start))
+      g = blend_factor(factor[0], factor[1], x, longint'(color.lt_end), longint'(color.mt_start));
+    else if (x <= longint'(color.mt_end)) g = factor[1];
+    else if (x < longint'(color.ht_start))
+      g = blend_factor(factor[1], factor[2], x, longint'(color.mt_end), longint'(color.ht_start));
     else g = factor[2];
     value[1] = tone;
-    value[0] = saturate20((longint'(value[0]) * g + 32768) >>> 16);
-    value[2] = saturate20((longint'(value[2]) * g + 32768) >>> 16);
+    value[0] = saturate((value[0] * g + 32768) >>> 16, P_WIDTH);
+    value[2] = saturate((value[2] * g + 32768) >>> 16, P_WIDTH);
   endfunction
 
   // ------------------------------------------------------------------
   // Input colour of one source pixel
 
-  function void handle(ref bit [15:0] value[3], input bit [1:0] mode, ref bit [2:0] warn);
-    for (int c = 0; c < 3; c++) begin
-      warn |= flags(value[c]);
-      value[c] = afl_fp16::special(value[c], mode);
-    end
-  endfunction
-
   function void in_color(afl_slot_cfg slot, afl_codes_t codes, output afl_rgba_t pixel);
     afl_slot_color color = slot.color;
     bit is_half = slot.format == FMT_RGBA16F;
-    int fixed[3];
-    int result[3];
-    bit [15:0] half[3];
-    for (int c = 0; c < 3; c++) fixed[c] = codes[c];
-    for (int c = 0; c < 3; c++) half[c] = 16'(codes[c]);
+    longint fixed[3];
+    longint result[3];
+    bit [31:0] light[3];
+    for (int c = 0; c < 3; c++) fixed[c] = longint'(codes[c]);
     pixel[3] = is_half ? 16'(codes[3]) : from_code(codes[3]);
 
-    // fixed-point front
-    if (!is_half) begin
+    // code front and the domain change
+    if (is_half) for (int c = 0; c < 3; c++) light[c] = widen(16'(codes[c]));
+    else begin
       if (color.fmt_mat_en) begin
         for (int c = 0; c < 3; c++) result[c] = fixed_matrix(color.fmt_mat, c, fixed);
         fixed = result;
       end
-      if (color.eotf_en) begin
-        for (int c = 0; c < 3; c++)
-        half[c] = 16'(code_lookup(color.eotf, c, fixed[c], color.eotf_valid, color.eotf_interp,
-                                  color.eotf_mirror, 1'b1, color.eotf_lut_mode == 2'd1,
-                                  color.eotf_direct_round));
-        is_half = 1'b1;
-      end
-      if (!is_half) for (int c = 0; c < 3; c++) half[c] = from_code(fixed[c]);
+      for (int c = 0; c < 3; c++)
+      light[c] = color.eotf_en ? 32'(code_lookup(
+          color.eotf, c, fixed[c], 16, color.eotf_valid, color.eotf_interp, color.eotf_mirror,
+          CURVE_FP32, color.eotf_lut_mode == 2'd1, color.eotf_direct_round)) :
+          widen(from_code(int'(fixed[c])));
     end
 
-    // RGB to LMS and PQ
+    // RGB to LMS
     if (color.fitp_csc0_en) begin
-      bit [15:0] lms[3];
-      for (int c = 0; c < 3; c++) lms[c] = half_matrix(color.fitp_csc0, c, half);
-      handle(lms, slot.fp16_mode, warn_fitp_csc0);
-      half = lms;
+      bit [31:0] lms[3];
+      for (int c = 0; c < 3; c++) begin
+        lms[c] = float_matrix(color.fitp_csc0, c, light, 1'b0);
+        warn_fitp_csc0 |= flags32(lms[c]);
+        lms[c] = special32(lms[c], slot.fp16_mode);
+      end
+      light = lms;
     end
-    is_half = 1'b1;
+
+    // PQ domain
     if (color.fitp_lut_en) begin
       for (int c = 0; c < 3; c++)
-      fixed[c] = light_lookup(job.color.fitp, c, half[c], color.fitp_fp_norm, CURVE_ENTRIES,
-                              color.fitp_interp, color.fitp_mirror, 1'b0);
-      is_half = 1'b0;
-    end
-
-    // ICtCp, tone map and back
-    if (!is_half) begin
+      fixed[c] = light_lookup(job.color.fitp, c, light[c], color.fitp_fp_norm, color.fitp_interp,
+                              color.fitp_mirror, CURVE_P);
       if (color.fitp_csc1_en) begin
-        for (int c = 0; c < 3; c++) result[c] = fixed_matrix(color.fitp_csc1, c, fixed);
+        for (int c = 0; c < 3; c++) result[c] = fixed_matrix(color.fitp_csc1, c, fixed, P_WIDTH);
         fixed = result;
       end
       if (color.tone_map_en) tone_map(color, fixed);
       if (color.bitp_csc0_en) begin
-        for (int c = 0; c < 3; c++) result[c] = fixed_matrix(color.bitp_csc0, c, fixed);
+        for (int c = 0; c < 3; c++) result[c] = fixed_matrix(color.bitp_csc0, c, fixed, P_WIDTH);
         fixed = result;
       end
       if (color.bitp_lut_en)
         for (int c = 0; c < 3; c++)
-        half[c] = 16'(code_lookup(job.color.bitp, c, fixed[c], CURVE_ENTRIES, color.bitp_interp,
-                                  color.bitp_mirror, 1'b1));
-      else for (int c = 0; c < 3; c++) half[c] = from_code(fixed[c]);
+        light[c] = 32'(code_lookup(job.color.bitp, c, fixed[c], 24, CURVE_ENTRIES,
+                                   color.bitp_interp, color.bitp_mirror, CURVE_FP32));
     end
 
-    // LMS to RGB
-    if (color.bitp_csc1_en) begin
-      bit [15:0] rgb[3];
-      for (int c = 0; c < 3; c++) rgb[c] = half_matrix(color.bitp_csc1, c, half);
-      handle(rgb, slot.fp16_mode, warn_bitp_csc1);
-      half = rgb;
+    // LMS to RGB, or the plain rounding to FP16
+    for (int c = 0; c < 3; c++) begin
+      if (color.bitp_csc1_en) begin
+        pixel[c] = 16'(float_matrix(color.bitp_csc1, c, light, 1'b1));
+        warn_bitp_csc1 |= flags(pixel[c]);
+        pixel[c] = afl_fp16::special(pixel[c], slot.fp16_mode);
+      end else pixel[c] = narrow(light[c]);
     end
-    for (int c = 0; c < 3; c++) pixel[c] = half[c];
   endfunction
 
   // ------------------------------------------------------------------
@@ -389,17 +525,14 @@ class afl_ref_color;
 
   // Clamp with -0 equal to +0 and NaN passed
   static function bit [15:0] clamp_half(bit [15:0] value, bit [15:0] low, bit [15:0] high);
-    real number;
     if (afl_fp16::is_nan(value)) return value;
-    number = afl_color_math::from_half(value);
-    if (number > afl_color_math::from_half(high)) value = high;
-    number = afl_color_math::from_half(value);
-    if (number < afl_color_math::from_half(low)) value = low;
+    if (afl_color_math::from_half(value) > afl_color_math::from_half(high)) value = high;
+    if (afl_color_math::from_half(value) < afl_color_math::from_half(low)) value = low;
     return value;
   endfunction
 
-  // n-bit code of a fixed-point value
-  static function int unsigned fixed_code(int value, int unsigned bits, bit [1:0] mode);
+  // n-bit code of a 16-bit output code
+  static function int unsigned fixed_code(longint value, int unsigned bits, bit [1:0] mode);
     longint unsigned top = (64'd1 << bits) - 1;
     longint unsigned product;
     longint unsigned whole;
@@ -422,18 +555,21 @@ class afl_ref_color;
                           output bit [7:0] bytes[8], output bit [7:0] alpha_lanes);
     afl_out_color color = job.color;
     bit [15:0] half[3];
-    int fixed[3];
-    int result[3];
+    bit [31:0] light[3];
+    longint fixed[3];
+    longint result[3];
     bit is_fixed = 1'b0;
     bit [31:0] word;
     for (int c = 0; c < 3; c++) half[c] = pixel[c];
 
-    // OCSC0, OETF, OCSC1 up to the selected stage
+    // OCSC0, OETF and OCSC1 up to the selected stage
     if (color.ocsc0_en) begin
-      bit [15:0] mixed[3];
-      for (int c = 0; c < 3; c++) mixed[c] = half_matrix(color.ocsc0, c, half);
-      handle(mixed, job.out_fp16_mode, warn_ocsc0);
-      half = mixed;
+      for (int c = 0; c < 3; c++) light[c] = widen(pixel[c]);
+      for (int c = 0; c < 3; c++) begin
+        half[c] = 16'(float_matrix(color.ocsc0, c, light, 1'b1));
+        warn_ocsc0 |= flags(half[c]);
+        half[c] = afl_fp16::special(half[c], job.out_fp16_mode);
+      end
     end
     if (color.source != OUTHUB_OCSC0 && color.oetf_en) begin
       for (int c = 0; c < 3; c++) begin
@@ -441,9 +577,9 @@ class afl_ref_color;
         if (!afl_fp16::is_nan(x) && !afl_fp16::is_inf(x) &&
             afl_color_math::abs_below(x, color.oetf_noise_threshold))
           x = 16'h0000;
-        fixed[c] = light_lookup(color.oetf, c, x, color.oetf_fp_norm, CURVE_ENTRIES,
-                                color.oetf_interp, color.oetf_mirror, 1'b0,
-                                color.oetf_lut_mode == 2'd1, color.oetf_direct_round);
+        fixed[c] = light_lookup(color.oetf, c, widen(x), color.oetf_fp_norm, color.oetf_interp,
+                                color.oetf_mirror, CURVE_CODE, color.oetf_lut_mode == 2'd1,
+                                color.oetf_direct_round);
       end
       is_fixed = 1'b1;
       if (color.source == OUTHUB_OCSC1 && color.ocsc1_en) begin
@@ -456,8 +592,8 @@ class afl_ref_color;
     if (color.clamp_en)
       for (int c = 0; c < 3; c++) begin
         if (is_fixed) begin
-          if (fixed[c] > int'(color.clamp_max[c])) fixed[c] = int'(color.clamp_max[c]);
-          if (fixed[c] < int'(color.clamp_min[c])) fixed[c] = int'(color.clamp_min[c]);
+          if (fixed[c] > longint'(color.clamp_max[c])) fixed[c] = longint'(color.clamp_max[c]);
+          if (fixed[c] < longint'(color.clamp_min[c])) fixed[c] = longint'(color.clamp_min[c]);
         end else if (job.out_format == FMT_RGBA16F) begin
           half[c] = clamp_half(half[c], color.clamp_min[c], color.clamp_max[c]);
         end else begin

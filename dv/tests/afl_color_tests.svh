@@ -171,7 +171,7 @@ class afl_color_stim;
     color.fitp_csc1_en = color.fitp_lut_en && $urandom_range(3, 0) != 0;
     color.tone_map_en = color.fitp_lut_en && $urandom_range(2, 0) != 0;
     color.bitp_csc0_en = color.fitp_lut_en && $urandom_range(3, 0) != 0;
-    color.bitp_lut_en = color.fitp_lut_en && $urandom_range(3, 0) != 0;
+    color.bitp_lut_en = color.fitp_lut_en;
     color.bitp_csc1_en = $urandom_range(1, 0);
 
     color.eotf_lut_mode = 2'($urandom_range(4, 0) == 0);
@@ -317,116 +317,135 @@ class afl_color_model_selftest extends afl_color_test;
     afl_curve curve = new("check", CURVE_ENTRIES);
     afl_curve tone = new("tone", TONE_ENTRIES);
     int unsigned index;
-    int unsigned fraction;
+    longint unsigned fraction;
     int matrix[12];
-    int inputs[3];
-    bit [15:0] halves[3];
+    longint inputs[3];
+    bit [31:0] lights[3];
     afl_slot_color color = new();
-    int value[3];
+    longint value[3];
+    longint p_address = 64'h12_4000;
 
-    // the specification's example: lns 5 everywhere, m = 0x1234
-    afl_ref_color::segment_index(curve, 0, 1, 12'h234, index, fraction);
+    // the specification's example: lns 5 everywhere, 16-bit code address 0x1234
+    afl_ref_color::segment_index(curve, 0, 1, 12'h234, 12, index, fraction);
     expect_value("code address index", index, 36);
     expect_value("code address fraction", fraction, 12'h680);
 
-    // U0.16 interpolation floors on a falling pair: -166400 + 2048 over 4096 is -41
+    // P result from a 24-bit address: 256 x 1000 - 10400, the floor of -10399.5
     curve.value[0][36] = 16'd1000;
     curve.value[0][37] = 16'd900;
-    expect_value("falling interpolation", afl_ref_color::code_lookup(
-                 curve, 0, 32'h1234, CURVE_ENTRIES, 1'b1, 1'b0, 1'b0), 1000 - 41);
-    expect_value("mirrored lookup", afl_ref_color::code_lookup(
-                 curve, 0, -32'h1234, CURVE_ENTRIES, 1'b1, 1'b1, 1'b0), -(1000 - 41));
+    expect_value("P interpolation", afl_ref_color::code_lookup(
+                 curve, 0, 64'h12_3400, 24, CURVE_ENTRIES, 1'b1, 1'b0, CURVE_P), 245600);
+    expect_value("P mirrored", afl_ref_color::code_lookup(
+                 curve, 0, -64'h12_3400, 24, CURVE_ENTRIES, 1'b1, 1'b1, CURVE_P), -245600);
     expect_value("negative without mirror", afl_ref_color::code_lookup(
-                 curve, 0, -32'h1234, CURVE_ENTRIES, 1'b1, 1'b0, 1'b0), curve.value[0][0]);
+                 curve, 0, -64'h12_3400, 24, CURVE_ENTRIES, 1'b1, 1'b0, CURVE_P),
+                 256 * longint'(curve.value[0][0]));
+    expect_value("interpolation off", afl_ref_color::code_lookup(
+                 curve, 0, 64'h12_3400, 24, CURVE_ENTRIES, 1'b0, 1'b0, CURVE_P), 256000);
 
     // past the last valid entry: 37 valid entries make entry 36 the last
     expect_value("last valid entry", afl_ref_color::code_lookup(
-                 curve, 0, 32'h1234, 37, 1'b1, 1'b0, 1'b0), 1000);
+                 curve, 0, 64'h12_3400, 24, 37, 1'b1, 1'b0, CURVE_P), 256000);
     curve.value[0][512] = 16'd777;
     expect_value("code address past 1.0", afl_ref_color::code_lookup(
-                 curve, 0, 70000, CURVE_ENTRIES, 1'b1, 1'b0, 1'b0), 777);
+                 curve, 0, 64'h100_0000, 24, CURVE_ENTRIES, 1'b1, 1'b0, CURVE_P), 256 * 777);
 
-    // FP16 interpolation halfway between 1.0 and 2.0 is 1.5
+    // FP32 interpolation halfway between 1.0 and 2.0 is 1.5
     curve.value[1][36] = 16'h3C00;
     curve.value[1][37] = 16'h4000;
-    expect_value("FP16 interpolation", afl_ref_color::code_lookup(
-                 curve, 1, 32'h1200 + 32'h40, CURVE_ENTRIES, 1'b1, 1'b0, 1'b1), 16'h3E00);
+    expect_value("FP32 interpolation", afl_ref_color::code_lookup(
+                 curve, 1, p_address, 24, CURVE_ENTRIES, 1'b1, 1'b0, CURVE_FP32), 32'h3FC0_0000);
     curve.value[1][37] = 16'h7C00;
-    expect_value("FP16 next to infinity", afl_ref_color::code_lookup(
-                 curve, 1, 32'h1200 + 32'h40, CURVE_ENTRIES, 1'b1, 1'b1, 1'b1), 16'h3C00);
-    expect_value("FP16 mirrored", afl_ref_color::code_lookup(
-                 curve, 1, -(32'h1200 + 32'h40), CURVE_ENTRIES, 1'b1, 1'b1, 1'b1), 16'hBC00);
+    expect_value("FP32 next to infinity", afl_ref_color::code_lookup(
+                 curve, 1, -p_address, 24, CURVE_ENTRIES, 1'b1, 1'b1, CURVE_FP32), 32'hBF80_0000);
 
-    // light address: 1.0 with F = 2^31 (0.5) is U = 2^31, segment 15 at f = 0
-    afl_ref_color::segment_index(curve, 2, 15, 0, index, fraction);
+    // light address: 1.0 with F = 2^31 is U = 2^31, segment 15 at f = 0
+    afl_ref_color::segment_index(curve, 2, 15, 0, 20, index, fraction);
     curve.value[2][index] = 16'd4321;
     expect_value("light address octave", afl_ref_color::light_lookup(
-                 curve, 2, 16'h3C00, 32'h8000_0000, CURVE_ENTRIES, 1'b1, 1'b0, 1'b0), 4321);
+                 curve, 2, 32'h3F80_0000, 32'h8000_0000, 1'b1, 1'b0, CURVE_CODE), 4321);
     curve.value[2][512] = 16'd999;
     expect_value("light address infinity", afl_ref_color::light_lookup(
-                 curve, 2, 16'h7C00, 32'h8000_0000, CURVE_ENTRIES, 1'b1, 1'b0, 1'b0), 999);
+                 curve, 2, 32'h7F80_0000, 32'h8000_0000, 1'b1, 1'b0, CURVE_CODE), 999);
     expect_value("light address NaN", afl_ref_color::light_lookup(
-                 curve, 2, 16'h7E00, 32'h8000_0000, CURVE_ENTRIES, 1'b1, 1'b1, 1'b0),
+                 curve, 2, 32'h7FC0_0000, 32'h8000_0000, 1'b1, 1'b1, CURVE_CODE),
                  curve.value[2][0]);
     expect_value("light address -Inf mirrored", afl_ref_color::light_lookup(
-                 curve, 2, 16'hFC00, 32'h8000_0000, CURVE_ENTRIES, 1'b1, 1'b1, 1'b0), -999);
+                 curve, 2, 32'hFF80_0000, 32'h8000_0000, 1'b1, 1'b1, CURVE_CODE), -999);
+    expect_value("light address past 1.0", afl_ref_color::light_lookup(
+                 curve, 2, 32'h4000_0000, 32'h8000_0000, 1'b1, 1'b0, CURVE_CODE), 999);
 
-    // fixed matrix: 0.5 x 65535 rounds half up to 32768, an offset of 1.0 adds 65536
+    // code matrix: 0.5 x 65535 rounds half up to 32768, an offset of 1.0 adds 65536
     afl_slot_color::set_identity(matrix);
     matrix[0] = 32768;
     matrix[3] = 65536;
     inputs = '{65535, 2, 3};
-    expect_value("fixed matrix", afl_ref_color::fixed_matrix(matrix, 0, inputs), 32768 + 65536);
+    expect_value("code matrix", afl_ref_color::fixed_matrix(matrix, 0, inputs), 32768 + 65536);
     matrix[5] = 32'h7FFF_FFFF;
     inputs = '{0, 500000, 0};
-    expect_value("fixed matrix saturation", afl_ref_color::fixed_matrix(matrix, 1, inputs), 524287);
+    expect_value("code matrix saturation", afl_ref_color::fixed_matrix(matrix, 1, inputs), 524287);
+    expect_value("P matrix saturation", afl_ref_color::fixed_matrix(matrix, 1, inputs, P_WIDTH),
+                 64'h7FF_FFFF);
 
-    // FP16 matrix: 31 x 65504 overflows, infinity times zero is NaN, opposite infinities NaN
+    // float matrices: overflow, infinity times zero, opposite infinities, offsets, exact zero
     afl_slot_color::set_identity(matrix);
     matrix[0] = 31 * 65536;
-    halves = '{16'h7BFF, 16'h0000, 16'h0000};
-    expect_value("FP16 matrix overflow", afl_ref_color::half_matrix(matrix, 0, halves), 16'h7C00);
+    lights = '{32'h477F_E000, 32'h0, 32'h0};
+    expect_value("FP16 matrix overflow", afl_ref_color::float_matrix(matrix, 0, lights, 1'b1),
+                 16'h7C00);
+    expect_value("FP32 matrix overflow", afl_ref_color::float_matrix(matrix, 0, lights, 1'b0),
+                 32'h7F80_0000);
     matrix[0] = -31 * 65536;
-    expect_value("FP16 matrix negative overflow", afl_ref_color::half_matrix(matrix, 0, halves),
-                 16'hFC00);
-    halves = '{16'h3C00, 16'h7C00, 16'h0000};
-    expect_value("FP16 matrix Inf x 0", afl_ref_color::half_matrix(matrix, 0, halves), 16'h7E00);
+    expect_value("FP16 matrix negative overflow", afl_ref_color::float_matrix(
+                 matrix, 0, lights, 1'b1), 16'hFC00);
+    lights = '{32'h3F80_0000, 32'h7F80_0000, 32'h0};
+    expect_value("Inf x 0", afl_ref_color::float_matrix(matrix, 0, lights, 1'b0), 32'h7FC0_0000);
     matrix[1] = 65536;
     matrix[2] = -65536;
-    halves = '{16'h3C00, 16'h7C00, 16'h7C00};
-    expect_value("FP16 matrix opposite infinities", afl_ref_color::half_matrix(matrix, 0, halves),
+    lights = '{32'h3F80_0000, 32'h7F80_0000, 32'h7F80_0000};
+    expect_value("opposite infinities", afl_ref_color::float_matrix(matrix, 0, lights, 1'b1),
                  16'h7E00);
     afl_slot_color::set_identity(matrix);
     matrix[3] = 32768;
-    halves = '{16'h3C00, 16'h0000, 16'h0000};
-    expect_value("FP16 matrix with offset", afl_ref_color::half_matrix(matrix, 0, halves), 16'h3E00);
+    lights = '{32'h3F80_0000, 32'h0, 32'h0};
+    expect_value("FP16 matrix with offset", afl_ref_color::float_matrix(matrix, 0, lights, 1'b1),
+                 16'h3E00);
     matrix[0] = -65536;
     matrix[3] = 65536;
-    expect_value("FP16 matrix exact zero", afl_ref_color::half_matrix(matrix, 0, halves), 16'h0000);
+    expect_value("matrix exact zero", afl_ref_color::float_matrix(matrix, 0, lights, 1'b0), 0);
+    afl_slot_color::set_identity(matrix);
+    lights = '{32'h477F_EF00, 32'h0, 32'h0};
+    expect_value("FP32 65519 stays", afl_ref_color::float_matrix(matrix, 0, lights, 1'b0),
+                 32'h477F_EF00);
+    expect_value("narrow 65519", afl_ref_color::narrow(32'h477F_EF00), 16'h7BFF);
+    expect_value("narrow 65520", afl_ref_color::narrow(32'h477F_F000), 16'h7C00);
+    expect_value("widen 1.5", afl_ref_color::widen(16'h3E00), 32'h3FC0_0000);
+    expect_value("widen subnormal", afl_ref_color::widen(16'h0001), 32'h3380_0000);
 
     // tone map: identity curve, mode 2 with T = t gives R = 65536; weight 1.0 keeps Ct and Cp
     color.tone = tone;
     foreach (tone.value[1][i]) tone.value[1][i] = 16'(i * 64 > 65535 ? 65535 : i * 64);
     color.cc_mode = 2'd2;
     color.cc_weight0 = '{9'd256, 9'd256, 9'd256};
-    value = '{-1000, 32768, 12345};
+    value = '{-1000, 64'h80_0000, 12345};
     afl_ref_color::tone_map(color, value);
-    expect_value("tone map I", value[1], 32768);
+    expect_value("tone map I", value[1], 64'h80_0000);
     expect_value("tone map Cp", value[0], -1000);
     expect_value("tone map Ct", value[2], 12345);
 
-    // mode 2 at t = 0 with T > 0 saturates R at 131071; weight 0.5 then scales by about 1.0
+    // mode 2 at t = 0 with T > 0 saturates R at 131071, and weight 0.5 gives G = 65536
     tone.value[1][0] = 16'd100;
     color.cc_weight0 = '{9'd128, 9'd128, 9'd128};
     value = '{-1000, 0, 1000};
     afl_ref_color::tone_map(color, value);
-    expect_value("tone map saturated ratio", value[2], (1000 * ((131071 * 128 + 128) >>> 8) + 32768) >>> 16);
+    expect_value("tone map saturated ratio", value[2], 1000);
+    expect_value("tone map T", value[1], 25600);
 
-    // output formatter for fixed values: 65535 is the top code, 32768 of 10 bits rounds to 512
-    expect_value("fixed code top", afl_ref_color::fixed_code(65535, 10, 2'd2), 1023);
-    expect_value("fixed code middle", afl_ref_color::fixed_code(32768, 10, 2'd2), 512);
-    expect_value("fixed code truncated", afl_ref_color::fixed_code(32768, 10, 2'd0), 511);
-    expect_value("fixed code negative", afl_ref_color::fixed_code(-5, 8, 2'd1), 0);
+    // output formatter for codes: 65535 is the top code, 32768 of 10 bits rounds to 512
+    expect_value("code top", afl_ref_color::fixed_code(65535, 10, 2'd2), 1023);
+    expect_value("code middle", afl_ref_color::fixed_code(32768, 10, 2'd2), 512);
+    expect_value("code truncated", afl_ref_color::fixed_code(32768, 10, 2'd0), 511);
+    expect_value("code negative", afl_ref_color::fixed_code(-5, 8, 2'd1), 0);
 
     // F(v): -98303 is -1.5
     expect_value("F(-98303)", afl_ref_color::from_code(-98303), 16'hBE00);
