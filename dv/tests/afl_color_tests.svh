@@ -76,6 +76,13 @@ class afl_color_stim;
     foreach (lms_to_itp[i]) lms_to_itp[i] /= 4096.0;
   endfunction
 
+  // PQ curves bend most near black, so the low segments get more intervals
+  static function void dark_layout(afl_curve curve);
+    real weight[16];
+    foreach (weight[k]) weight[k] = 1.0 + 6.0 / (real'(k) + 0.5);
+    for (int unsigned c = 0; c < 3; c++) curve.weighted_layout(c, weight);
+  endfunction
+
   // EOTF, RGB to ICtCp, tone map, the inverse path and a PQ OETF, for slot `index`
   static function void pq_chain(afl_job job, int unsigned index, real target_peak = 0.7518);
     afl_slot_color color = job.slots[index].color;
@@ -104,6 +111,7 @@ class afl_color_stim;
     to_matrix(inverse, color.bitp_csc0);
     inverse3(rgb_to_lms, inverse);
     to_matrix(inverse, color.bitp_csc1);
+    dark_layout(color.eotf);
     color.eotf.fill(eotf);
     color.tone.fill(tone);
 
@@ -118,6 +126,8 @@ class afl_color_stim;
     color.cc_threshold = '{8'd0, 8'd128, 8'd192};
 
     // job curves
+    dark_layout(job.color.fitp);
+    dark_layout(job.color.oetf);
     job.color.fitp.fill(signal, 1'b1);
     job.color.bitp.fill(eotf);
     job.color.oetf.fill(signal, 1'b1);
@@ -290,11 +300,12 @@ virtual class afl_color_test extends afl_vpp_test;
   endtask
 
   // One A2R10G10B10 layer over the whole image with the PQ chain
-  function afl_job pq_job(string job_name, int unsigned width, int unsigned height);
+  function afl_job pq_job(string job_name, int unsigned width, int unsigned height,
+                          real target_peak = 0.7518);
     afl_job job = new_job(job_name);
     job.make_copy(width, height, FMT_A2R10G10B10);
     job.round_mode = 2'd2;
-    afl_color_stim::pq_chain(job, 0);
+    afl_color_stim::pq_chain(job, 0, target_peak);
     return job;
   endfunction
 
@@ -517,6 +528,7 @@ endclass
 class afl_color_accuracy_test extends afl_color_test;
   localparam int unsigned WIDTH = 320;
   localparam int unsigned HEIGHT = 320;
+  localparam real TARGET_PEAK = 0.7518;
 
   function new();
     super.new("color_accuracy");
@@ -548,6 +560,7 @@ class afl_color_accuracy_test extends afl_color_test;
     end
     $fdisplay(file, "# colour accuracy dump: configuration, curves, then input and output codes");
     $fdisplay(file, "round %0d", job.round_mode);
+    $fdisplay(file, "ideal_tone 1.0 %0.6f", TARGET_PEAK);
     $fdisplay(file, "eotf %0d %0d %0d", color.eotf_interp, color.eotf_mirror, color.eotf_valid);
     $fdisplay(file, "fitp %0d %0d %0d", color.fitp_interp, color.fitp_mirror, color.fitp_fp_norm);
     $fdisplay(file, "bitp %0d %0d", color.bitp_interp, color.bitp_mirror);
@@ -600,7 +613,7 @@ class afl_color_accuracy_test extends afl_color_test;
   endfunction
 
   virtual task run();
-    afl_job job = pq_job("accuracy", WIDTH, HEIGHT);
+    afl_job job = pq_job("accuracy", WIDTH, HEIGHT, TARGET_PEAK);
     afl_slot_cfg slot = job.slots[0];
     afl_byte_map_t predicted;
     string directory = "build";

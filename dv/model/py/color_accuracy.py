@@ -9,6 +9,9 @@ curve tables. Curves are interpolated in double precision and nothing is
 rounded before the final 10-bit code, so the figures measure the block's own
 rounding. Passes when 99.9 % of the codes are within one code and 99.99 %
 within two, over at least 100,000 codes.
+
+A second evaluation replaces the tables by the functions they sample (SMPTE
+ST 2084 and the tone roll-off); its figures are printed for information.
 """
 
 import os
@@ -74,7 +77,10 @@ class Curve:
 def lookup_code(curve, channel, value, mirror, valid, interp, half):
     negative = value < 0
     magnitude = np.where(negative, -value if mirror else 0.0, value)
-    result = curve.interpolate(channel, curve.code_position(channel, magnitude), valid, interp, half)
+    if isinstance(curve, IdealCurve):
+        result = curve.function(np.minimum(magnitude, 1.0))
+    else:
+        result = curve.interpolate(channel, curve.code_position(channel, magnitude), valid, interp, half)
     return np.where(negative & mirror, -result, result)
 
 
@@ -82,7 +88,10 @@ def lookup_light(curve, channel, value, norm, mirror, interp, half):
     negative = value < 0
     magnitude = np.where(negative, -value if mirror else 0.0, value)
     light = magnitude * (norm / 2.0 ** 32)
-    result = curve.interpolate(channel, curve.light_position(channel, light), 0, interp, half)
+    if isinstance(curve, IdealCurve):
+        result = curve.function(np.minimum(light, 1.0))
+    else:
+        result = curve.interpolate(channel, curve.light_position(channel, light), 0, interp, half)
     return np.where(negative & mirror, -result, result)
 
 
@@ -152,6 +161,51 @@ def evaluate(cfg, curves, words):
     return results
 
 
+PQ_M1 = 2610 / 16384
+PQ_M2 = 2523 / 4096 * 128
+PQ_C1 = 3424 / 4096
+PQ_C2 = 2413 / 4096 * 32
+PQ_C3 = 2392 / 4096 * 32
+
+
+def pq_eotf(signal):
+    power = np.power(np.clip(signal, 0.0, None), 1.0 / PQ_M2)
+    return np.power(np.maximum(power - PQ_C1, 0.0) / (PQ_C2 - PQ_C3 * power), 1.0 / PQ_M1)
+
+
+def pq_inverse(light):
+    power = np.power(np.clip(light, 0.0, None), PQ_M1)
+    return np.power((PQ_C1 + PQ_C2 * power) / (1.0 + PQ_C3 * power), PQ_M2)
+
+
+def roll_off(x, source_peak, target_peak):
+    knee = max(1.5 * target_peak - 0.5 * source_peak, 0.1)
+    span = source_peak - knee
+    s = np.clip((x - knee) / span, 0.0, 1.0)
+    curve = ((2 * s ** 3 - 3 * s ** 2 + 1) * knee + (s ** 3 - 2 * s ** 2 + s) * span
+             + (-2 * s ** 3 + 3 * s ** 2) * target_peak)
+    return np.where(x <= knee, x, np.where(x >= source_peak, target_peak, curve))
+
+
+class IdealCurve:
+    """The function a curve samples, in the units of its entries."""
+
+    def __init__(self, function):
+        self.function = function
+
+
+def ideal_curves(cfg):
+    source_peak, target_peak = cfg["ideal_tone"]
+    unorm = 65535.0
+    return {
+        "eotf": IdealCurve(lambda t: pq_eotf(t) * 125.0),
+        "fitp": IdealCurve(lambda u: np.clip(pq_inverse(u), 0.0, 1.0) * unorm),
+        "tone": IdealCurve(lambda t: np.clip(roll_off(t, source_peak, target_peak), 0.0, 1.0) * unorm),
+        "bitp": IdealCurve(lambda t: pq_eotf(t) * 125.0),
+        "oetf": IdealCurve(lambda u: np.clip(pq_inverse(u), 0.0, 1.0) * unorm),
+    }
+
+
 def read_dump(path):
     cfg = {"weights": []}
     curves = {}
@@ -166,6 +220,8 @@ def read_dump(path):
                 pixels.append([int(w, 16) for w in words[1:4]])
             elif key == "weights":
                 cfg["weights"].append(tuple(int(w) for w in words[2:5]))
+            elif key == "ideal_tone":
+                cfg[key] = tuple(float(w) for w in words[1:3])
             elif key == "matrix":
                 cfg["matrix " + words[1]] = [int(w) for w in words[2:]]
             elif key in ("layout", "entries"):
@@ -209,6 +265,12 @@ def main():
     print("RESULT color_max_code_error %d" % worst)
     print("reference model against NumPy: %.4f %% within one code, %.4f %% within two, worst %d"
           % (model_one, model_two, model_worst))
+    if "ideal_tone" in cfg:
+        ideal = evaluate(cfg, ideal_curves(cfg), pixels[:, 0])
+        _, ideal_one, ideal_two, ideal_worst = figures("ideal", block, ideal)
+        print("RESULT color_ideal_within_1_code_pct %.4f" % ideal_one)
+        print("RESULT color_ideal_within_2_codes_pct %.4f" % ideal_two)
+        print("against the sampled functions instead of the tables (information): worst %d" % ideal_worst)
 
     # the worst few, for a failure case
     difference = np.abs(np.stack(block) - np.stack(expected)).max(axis=0)
