@@ -661,22 +661,23 @@ the right edge of the image extends its columns to W and one at the bottom
 extends its rows to H. Each pixel of the image is produced exactly once.
 
 The two columns on the left come from the four columns of the previous tile
-kept on chip. The rows above come from the apron scratch surface: every tile
-that has a tile below it (ty + 32 < H) writes its composed input of rows
-ty + 28 to ty + 31 and columns tx - 4 to tx + 63 there, and the tile below
-reads them back. Apron row r (0 to 3) of tile (tx, ty), with tile row
-q = ty / 32 and tile column t = tx / 64, lives at
+kept on chip. The rows above come from the apron scratch surface, which holds
+two bands of four rows of the composed input, eight bytes per pixel. Every
+tile that has a tile below it (ty + 32 < H) writes its input rows ty + 28 to
+ty + 31 into band q mod 2, where q = ty / 32 is its tile row, and the tile
+below reads them back from there. Row r (0 to 3) of band b holds pixel x at
 
-``ApronAddr + (4 (q mod 2) + r) x ApronPitch + 544 t + 8 k``
+``ApronAddr + (4 b + r) x ApronPitch + 8 x``
 
-for k = 0 to 67, pixel k holding column tx - 4 + k as R, G, B 16-bit codes
-at bytes 0, 2 and 4 and zero at bytes 6 and 7. Pixels whose column lies
-outside [0, W) are not written. ``ApronPitch`` must hold 544 bytes per tile
-column, and the scratch surface takes 8 x ``ApronPitch`` bytes. The tile below
-reads the 17 words of each of its four apron rows (also those never written,
-whose contents it ignores) only once every write of the TNR client up to the
-last apron write of that tile has its B response, or has been dropped by an
-abort or error.
+as the R, G and B codes in 16-bit little-endian fields at bytes 0, 2 and 4,
+with zero in bytes 6 and 7. A tile row writes exactly the pixels 0 <= x < W
+of its band, each once, and nothing else in the scratch surface, so after a
+job band b holds the last tile row q with q mod 2 = b and a tile row below
+it (an image of 32 rows or fewer writes no apron). A tile reads
+the 32-byte words of band (q - 1) mod 2 that hold its columns tx to
+min(tx + 64, W) - 1, for all four rows, and it issues these reads only once
+every write of the TNR client up to the last apron write of the tile above
+has its B response, or has been dropped by an abort or error.
 
 Reads, writes and their order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -723,8 +724,8 @@ FEATURE       ``TnrOutGRoundMode`` is not 3, and ``AlphaSmooth``,
               are clear
 ALIGNMENT     TNR frame, previous frame, alpha and apron addresses and pitches
               are multiples of 32 bytes; the TNR frame and previous pitches
-              hold 4 W bytes, the alpha pitch 2 W, the apron pitch
-              544 x ceil(W / 64)
+              hold 4 W bytes, the alpha pitch 2 W and the apron pitch
+              8 W
 ============= ===================================================================
 
 A rotated camera in a TNR job is turned by its slot's own ``SlotFlipX``,
