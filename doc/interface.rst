@@ -347,33 +347,66 @@ only for scale-mode slots with a filter of more than one tap.
 Pixel formats
 -------------
 
-A format name lists components from the most significant bits of a
-little-endian word.
+An RGB format name lists components from the most significant bits of a
+little-endian word. YUV formats keep luma and chroma in separate planes:
+plane 0 holds luma (or the packed RGB pixels), plane 1 the interleaved U, V
+pairs of a semi-planar format or the U samples of a planar one, and plane 2
+the V samples of a planar format.
 
-=============== ============= ==========================================================================
+=============== ============= =====================================================================
 format          codes         memory layout
-=============== ============= ==========================================================================
+=============== ============= =====================================================================
 A8B8G8R8        31            bytes R, G, B, A
 A8R8G8B8        32            bytes B, G, R, A
 B8G8R8A8        33            bytes A, R, G, B
 R8G8B8A8        34            bytes A, B, G, R
 A2R10G10B10     40            32-bit word: A [31:30], R [29:20], G [19:10], B [9:0]
 A16B16G16R16_F  121           8 bytes: R, G, B, A as FP16
-Y8 / U8V8       61, 63, 67    luma plane of bytes, chroma plane of U, V byte pairs (4:4:4, 4:2:2, 4:2:0)
-Y8 / U8 / V8    69, 70, 72    three planes of bytes
-Y10 / U10V10    75, 77, 81    16-bit little-endian samples, value in bits 15:6
+Y8 / U8V8       61, 63, 67    luma bytes; chroma byte pairs, U then V
+Y8 / U8 / V8    69, 70, 72    luma, U and V bytes
+Y10 / U10V10    75, 77, 81    16-bit samples, value in bits 15:6; chroma pairs U then V
 Y10 / U10 / V10 83, 84, 86    16-bit samples, value in bits 9:0
-Y12 / U12V12    92, 94, 98    16-bit samples, value in bits 15:4
+Y12 / U12V12    92, 94, 98    16-bit samples, value in bits 15:4; chroma pairs U then V
 Y12 / U12 / V12 100, 101, 103 16-bit samples, value in bits 11:0
-Y16 / V16U16    116, 117, 118 16-bit samples, chroma pairs V then U
-Y16 / U16 / V16 126, 128, 125 three planes of 16-bit samples (4:4:4, 4:2:2, 4:2:0)
-=============== ============= ==========================================================================
+Y16 / V16U16    116, 117, 118 16-bit samples; chroma pairs U then V
+Y16 / U16 / V16 126, 128, 125 16-bit samples
+=============== ============= =====================================================================
 
-Code 128 (planar 4:2:2 at 16 bits) is our own; the reference has no code for
-it. Chroma planes of 4:2:2 are half width, those of 4:2:0 half width and half
-height. ``ChromaLocHoriz`` and ``ChromaLocVert`` give the chroma siting: 0
-co-sited with even luma, 1 between even and odd, 2 co-sited with odd.
-Plane 0 is luma or the packed plane, plane 1 UV or U, plane 2 V.
+The three codes of a YUV row are its 4:4:4, 4:2:2 and 4:2:0 variants, in
+that order. Code 128 (planar 4:2:2 at 16 bits) is our own, because the
+reference has no code for it. Samples of more than 8 bits are 16-bit
+little-endian words, and the bits that do not hold the value are ignored.
+The layouts are those of ffmpeg's nv24, nv16 and nv12, p410, p210 and p010,
+p412, p212 and p012, and p416, p216 and p016 for the semi-planar rows, and of
+yuv444p, yuv422p and yuv420p and their 10-, 12- and 16-bit little-endian
+variants for the planar rows.
+
+The sample (or chroma pair) in column x and row y of plane p starts at byte
+``PlaneAddr[p] + y PlanePitch[p] + x b``, where b is the size of a sample
+(1 or 2 bytes) or of a pair (2 or 4 bytes). With W = ``SlotImgWidth`` + 1 and
+H = ``SlotImgHeight`` + 1, the chroma planes hold W x H samples for 4:4:4,
+ceil(W / 2) x H for 4:2:2 and ceil(W / 2) x ceil(H / 2) for 4:2:0. Chroma
+column k belongs to luma columns 2k and 2k + 1 (rows likewise for 4:2:0).
+``SlotLumaSfcWPad`` and ``SlotLumaSfcHPad`` give the padded size of plane 0,
+``SlotChromaSfcWPad`` and ``SlotChromaSfcHPad`` that of planes 1 and 2, each
+in samples minus one. ``SlotChromaLocHoriz`` and ``SlotChromaLocVert`` give
+the chroma siting: 0 co-sited with even luma, 1 halfway between even and odd
+luma, 2 co-sited with odd luma.
+
+The checks under "Fetch, checks and tables" cover every plane that a format
+uses, with the chroma padded size for planes 1 and 2 and b as the bytes per
+sample or pair. A YUV slot also fails with RESERVED_ENUM when a subsampled
+axis has siting 3 or a ``ChromaUpLengthX`` (or ``Y``) of 0 or 3. Siting and
+``ChromaUpLength`` of an axis that is not subsampled are ignored.
+
+Reads
+~~~~~
+
+The block reads a plane only inside its padded size: rows 0 to the padded
+height minus one, and in each row the bytes from 0 up to the end of the
+32-byte word that holds the last byte of the padded width. Everything else,
+including the rest of the pitch, may be a guard region. Reads of one slot may
+reach any pixel of its padded planes, not just the source rectangle.
 
 Processing
 ----------
@@ -412,17 +445,136 @@ override color. Filtered values are (sum c_k s_k + 128) >> 8, clamped to
 Unpack
 ~~~~~~
 
-Components travel as 16-bit values in the order R (V), G (Y), B (U), A, as in
-the reference's VSSLUT surface structure. For fixed-point formats a value is a
-U0.16 code meaning code / 65535. An n-bit sample is widened by MSB
-replication (v 257 for 8 bits, (v << 6) | (v >> 4) for 10, 0x5555 v for the
-2-bit alpha) or by zero padding (v << (16 - n)). ``BitDepthUpConvMode`` 0
-replicates for RGB and zero-pads for YUV; 1 always pads; 2 always
-replicates. A format without alpha gets alpha 0xFFFF. FP16 sources keep their
-FP16 values, after the slot's ``SCFp16HandleMode``: KEEP leaves them, SET_ZERO
-turns every infinity and NaN into +0, CLIP turns -Inf into -65504, +Inf into
-65504 and NaN into +0. The UNPACK warnings record infinities and NaNs seen
-before this handling.
+Every source pixel leaves the unpack unit as four 20-bit components in the
+order R (V), G (Y), B (U), A, as in the reference's VSSLUT surface structure.
+For fixed-point formats (RGB and YUV) a component is a signed two's-complement
+code meaning code / 65535, so 1.0 is 65535. Codes straight from memory lie in
+[0, 65535]; only upsampled chroma can leave that range. For FP16 RGBA the
+component holds the FP16 bit pattern in bits 15:0 and zeros above.
+
+An n-bit sample v is widened to 16 bits by zero padding, v << (16 - n), or by
+MSB replication:
+
+====== ========================
+n      MSB replication
+====== ========================
+2      0x5555 v
+8      257 v
+10     (v << 6) | (v >> 4)
+12     (v << 4) | (v >> 8)
+16     v
+====== ========================
+
+``BitDepthUpConvMode`` 0 replicates for RGB formats and zero-pads for YUV
+formats, 1 always pads and 2 always replicates. A format without alpha gets
+alpha 65535, and so does every YUV format. Y goes to the G component, U to B
+and V to R. FP16 sources keep their FP16 values, after the slot's
+``SCFp16HandleMode``: KEEP leaves them, SET_ZERO turns every infinity and NaN
+into +0, CLIP turns -Inf into -65504, +Inf into 65504 and NaN into +0. The
+UNPACK warnings record infinities and NaNs seen before this handling.
+
+Chroma upsampling
+~~~~~~~~~~~~~~~~~
+
+A YUV slot is sampled as a 4:4:4 image on the luma grid. For the luma pixel
+in column x and row y of the source box (see "Source sampling"), the luma
+component is the luma sample, and U and V are the chroma planes filtered to
+that position, first vertically and then horizontally. An axis that is not
+subsampled is not filtered: U and V are the chroma samples of column x (or
+row y). RGB and FP16 slots have no chroma step, and their components leave
+unpack as widened.
+
+A subsampled axis uses the siting s (``SlotChromaLocHoriz`` for x,
+``SlotChromaLocVert`` for y) and the length ``ChromaUpLengthX`` (or ``Y``).
+For luma column x let Q = 2 x - s, the chroma position in quarter samples.
+Then p = Q & 3 is the phase and:
+
+* a 2-tap filter (length 1) reads chroma columns j and j + 1 with
+  j = Q >> 2, and weights 256 - 64 p and 64 p;
+* a 5-tap filter (length 2) reads chroma columns m - 2 to m + 2 with
+  m = (Q + 2) >> 2, and weights c[p][0] to c[p][4].
+
+Shifts of negative values round towards minus infinity. Rows are found the
+same way from y. With siting 0, for example, an even luma column x takes
+phase 0 (Q = 2 x) and an odd one phase 2, halfway between chroma columns
+(x - 1) / 2 and (x + 1) / 2. With siting 1 the phases are 3 and 1.
+
+The 5-tap weights c are S10 values. Without ``CupsCoeffOverride`` they are
+the four-tap chroma interpolation filters of H.265 at quarter phases, scaled
+to a sum of 256 (the VIC 5.1 configuration types header gives no defaults):
+
+===== ===== ===== ===== ===== =====
+p     c0    c1    c2    c3    c4
+===== ===== ===== ===== ===== =====
+0     0     0     256   0     0
+1     0     -16   216   64    -8
+2     -16   144   144   -16   0
+3     -8    64    216   -16   0
+===== ===== ===== ===== ===== =====
+
+With ``CupsCoeffOverride`` set, c[p][k] is ``CupsFilterCoeff[p][k]`` of the
+slot: the 16-bit field at slot offset 0x1E0 + 2 (5 p + k), of which bits 9:0
+are taken as a signed value and bits 15:10 are ignored. The weights need not
+sum to 256. The override applies to 5-tap filters of both axes; 2-tap filters
+are always bilinear.
+
+Taps outside the chroma box take the nearest sample inside it. The chroma box
+is the part of the chroma planes that the source box covers: columns
+floor(SrcLeft) >> 1 to (ceil(SrcRight) - 1) >> 1 and rows likewise when the
+axis is subsampled (4:4:4 axes use the source box as it is). Taps therefore
+never reach beyond the source rectangle's chroma, whatever the padded size.
+
+The arithmetic, with chroma samples S widened as under "Unpack":
+
+#. Vertical: for each chroma column t that a horizontal tap needs,
+   V(t) = (sum over k of w_k S(t, row_k) + 128) >> 8, saturated to
+   [-524288, 524287]. Without vertical subsampling V(t) = S(t, y).
+#. Horizontal: C = (sum over k of w_k V(col_k) + 128) >> 8. Without
+   horizontal subsampling C = V(x).
+#. Clamp: with ``CupsOutputClampMode`` 0, C is clamped to
+   [-98303, 163837] (the reference's [-1.5, 2.5)); with 1 to [0, 65535].
+#. With ``Cups8bClamp`` set, every component of a YUV slot except alpha
+   keeps only its upper bits: r = ((C + 128) >> 8) << 8, then r is lowered by
+   256 if it lies above the clamp range and raised by 256 if it lies below.
+
+Luma passes steps 3 and 4 as well, where only step 4 can change it. A 4:4:4
+slot therefore differs from its widened samples only through
+``Cups8bClamp``.
+
+Chroma reads and rates
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every footprint read of a YUV slot reads luma, and chroma comes from windows
+of five chroma rows by 32 samples or pairs (16 pairs for semi-planar formats
+of 10 to 16 bits) of each chroma plane. The unit keeps the last two windows
+of each plane and reads a new one only when a footprint needs chroma outside
+both. A footprint whose taps need more than five chroma rows (5-tap vertical
+upsampling of 4:2:0 over four or five luma rows) needs two windows stacked.
+The surface cache takes one read per clock, and the upsampler handles up to
+three luma rows of a footprint per clock.
+
+A pass at 1:1 or upscale reads new windows when its chroma rows change,
+about two per plane for a 64-pixel tile row. With 2-tap vertical upsampling
+of 4:2:0 at 1:1 that happens once in eight luma rows. With 5-tap it happens
+once in two luma rows, or on every luma row with vertical siting 0, where
+even and odd luma rows center on different chroma rows. A semi-planar slot
+then spends up to 2 of every 18 read slots on chroma and a planar one up to 4
+of every 20.
+
+A warp quad reads its footprint and, in the worst case, one window per
+chroma plane, or two per plane with 5-tap vertical upsampling. Its lanes'
+taps span four or five luma rows, which take two clocks in the upsampler.
+
+================================================ ============== ================
+warp quad in one footprint (large build)         reads, worst   pixels per clock
+================================================ ============== ================
+RGB                                              1              4
+YUV with its chroma in kept windows              1              2
+semi-planar, 2-tap vertical or not subsampled    2              2
+semi-planar 4:2:0, 5-tap vertical                3              1.3
+planar, 2-tap vertical or not subsampled         3              1.3
+planar 4:2:0, 5-tap vertical                     5              0.8
+================================================ ============== ================
 
 Input color
 ~~~~~~~~~~~
@@ -496,4 +648,5 @@ Performance
 The large build sustains four pixels per clock per pass: for four
 overlapping ARGB8 layers at 1:1 on a 512x256 frame, with 200 cycles of read
 latency and read data withheld a quarter of the time, the target is at least
-3.5 pixel-layers per clock.
+3.5 pixel-layers per clock. The same target holds for four overlapping 8-bit
+4:2:0 layers at 1:1 or upscale.
