@@ -202,9 +202,22 @@ Checks in detail:
 * DESTINATION alpha fill requires an output format whose alpha occupies
   whole bytes (the four ARGB8 orders and FP16 RGBA).
 * TNR requires the target to equal the output image, sub-frames off and no
-  output flip or transpose.
-* FP16 sources require 1-tap filters and the YUV matrix and EOTF off.
+  output flip or transpose; its further checks are listed under "TNR
+  checks".
+* FP16 sources require the YUV matrix and EOTF off.
+* Filter modes and lengths (FILTER_TAPS): mode 1 (LDC) only with the warp
+  modes (``GeoTranMode`` 2 and 3), modes 0 and 2 only with scale mode, and
+  modes 1 and 2 only with ``FilterLengthX`` and ``FilterLengthY`` both 2.
+* Color chain (code COLOR_CHAIN): a slot's L'M'S' to ICtCp, tone map,
+  ICtCp to L'M'S' and inverse PQ stages require its PQ stage; OCSC1 requires
+  the OETF; the FP16 RGBA output requires ``OutgSrcSel`` OCSC0. LUT modes 2
+  and 3 and transfer selections 3 give RESERVED_ENUM, and the direct transfer
+  selections (``FitpLutTfsel`` or ``BitpLutTfsel`` 2) give FEATURE.
 * Plane addresses and pitches are multiples of 32 bytes.
+* A mesh slot's ``MeshAddr`` is a multiple of 32 bytes and its
+  ``SparseWarpMapSfcPad`` a multiple of 4 (ALIGNMENT); its regions add up to
+  the destination rectangle and the pad holds a row of points (MESH_CONFIG),
+  as "Sparse mesh" states.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
   mode are not available.
 
@@ -259,6 +272,9 @@ abort with jobs queued                      all queued jobs are discarded, none 
 abort with no job running or queued         no effect, no interrupt
 doorbell during an abort                    queued normally; runs after the aborted job completes
 error on a queued job's descriptor or table reported after every earlier job, in doorbell order
+abort during a table load                   load stopped, reads in flight dropped, job discarded
+error response during a table load          load stopped, job ends in config error TABLE_BUS
+job whose curve differs from the last job's every pixel uses the new job's curve
 two slots reading one surface               they share cache lines; results as if read separately
 overlapping source and destination surfaces result undefined (not checked)
 back-to-back jobs                           each job sees every write of the jobs before it
@@ -304,45 +320,174 @@ Y = y - DstTop + 0.5. Then u = m0 X + m1 Y + m2, v = m3 X + m4 Y + m5 and
 w = m6 X + m7 Y + m8 (w = 1 when ``IPTMode`` is 0, affine), and the source
 position is (u / w, v / w) in source pixels, with pixel centers at half
 integers. Formats: m0, m1, m3, m4 are S7.24; m2, m5 are S17.14; m6, m7 are
-S1.30; m8 is S3.28. Perspective is used with ``GeoTranMode`` 2 and the 4-tap
-LDC filter. (Not built yet.)
+S1.30; m8 is S3.28. Perspective is used with ``GeoTranMode`` 2.
+
+The block computes the position in integers, in the steps below, and the
+result is bit exact. The m values are taken as signed integers,
+Xh = 2 (x - DstLeft) + 1 and Yh = 2 (y - DstTop) + 1, and sat33 clamps to
+[-2^32, 2^32 - 1].
+
+1. U = m0 Xh + m1 Yh + 2^11 m2 and V = m3 Xh + m4 Yh + 2^11 m5 are u and v in
+   units of 2^-25, and W = m6 Xh + m7 Yh + 2^3 m8 is w in units of 2^-31.
+   All three are exact (they fit in 49 bits).
+2. Affine (``IPTMode`` 0): Pu = sat33(floor(U / 2^9)) and
+   Pv = sat33(floor(V / 2^9)). The remaining steps apply to perspective.
+3. If W <= 0 the pixel is invalid (see "Warp footprints"). Otherwise
+   e = floor(log2 W), from 0 to 47, and the mantissa is
+   M = floor(W 2^(23 - e)), so 2^23 <= M < 2^24.
+4. The seed is R0 = SEED[k], where k = floor(M / 2^14) - 512 (bits 22:14 of
+   M) and SEED[k] = round(2^23 / (1025 + 2 k)). For example SEED[0] = 8184,
+   SEED[1] = 8168 and SEED[511] = 4098.
+5. One Newton step gives D = 2^36 - M R0 and
+   R1 = 2^11 R0 + floor(R0 D / 2^25), the reciprocal of M / 2^23 in units of
+   2^-24 (R1 < 2^24).
+6. Su = sat33(floor(U 2^(22 - e))) and Sv = sat33(floor(V 2^(22 - e))),
+   which is an arithmetic right shift by e - 22 when e > 22 and a left shift
+   otherwise.
+7. Pu = floor(Su R1 / 2^24) and Pv = floor(Sv R1 / 2^24).
+
+Pu and Pv are u / w and v / w in units of 2^-16 source pixels. A position
+that saturates in step 2 or 6 keeps its sign and lies at least 2^15 pixels
+from the origin, so it is outside every source rectangle.
 
 Sparse mesh
 ~~~~~~~~~~~
 
-With ``GeoTranMode`` 3 the source position comes from a mesh of points at
-``MeshAddr``. A point is 8 bytes, the source x and y as S17.14 each; point
-(i, j) is at ``MeshAddr + 8 (j SparseWarpMapSfcPad + i)``. The destination
-rectangle is split into up to four regions per axis (``HorRegionNum``,
-``VerRegionNum`` hold the count minus one) of ``horRegionWidth`` and
-``verRegionHeight`` pixels (minus one); inside region r the points sit every
-2^log2HorSpace_r pixels across and 2^log2VerSpace_r pixels down, starting at
-the region's first pixel, and the point at the region's far edge is shared
-with the next region. A pixel's position is the bilinear interpolation of the
-four surrounding points. (Not built yet.)
+With ``GeoTranMode`` 3 (large build only) the source position comes from a
+mesh of points at ``MeshAddr``. A point is 8 bytes, the source x and then y,
+each S17.14 in source pixels with pixel centers at half integers, like u / w.
+Point (i, j) is at ``MeshAddr + 8 (j SparseWarpMapSfcPad + i)``. The mesh
+starts at the destination rectangle's top-left pixel.
+
+Along x the destination rectangle is split into regions. With
+``NonFixedPatchEn`` 0 there is one region as wide as the rectangle with
+spacing 2^s0, s0 = ``log2HorSpace_0``. With ``NonFixedPatchEn`` 1 there are
+``HorRegionNum`` + 1 regions, region r being ``horRegionWidth[r]`` + 1 pixels
+wide with spacing 2^sr, sr = ``log2HorSpace_r``, and the widths must add up to
+the rectangle's width. The spacing field cannot encode anything outside 1 to
+128 pixels. Region r has n_r = ceil(W_r / 2^sr) cells and owns point columns
+c_r to c_r + n_r, where c_0 = 0 and c_(r+1) = c_r + n_r, so the last column
+of a region is the first of the next. The mesh has N = c_last + n_last + 1
+point columns. A last cell narrower than 2^sr still uses the weights of a
+full cell. Rows are the same with ``VerRegionNum``, ``verRegionHeight`` and
+``log2VerSpace_r``.
+
+For the destination pixel (x, y), let dx = x - DstLeft, let r be the region
+that holds dx, starting at pixel B_r, and t = dx - B_r. The pixel lies in
+point column i = c_r + floor(t / 2^sr) with weight a = t mod 2^sr, and
+likewise in point row j with weight b and spacing 2^ty. With P00, P10, P01
+and P11 the x values (then the y values) of points (i, j), (i + 1, j),
+(i, j + 1) and (i + 1, j + 1) as signed integers in units of 2^-14,
+
+  Q = (P00 (2^sx - a) + P10 a) (2^ty - b) + (P01 (2^sx - a) + P11 a) b
+
+is exact in units of 2^-(14 + sx + ty), where sx and ty are the log2
+spacings of the pixel's column region and row region. Then
+Pu = sat33(floor(Q 2^(2 - sx - ty))), and Pv likewise from the y values.
+
+Mesh reads use the ``arid`` range of the mesh. For each pass the block reads
+point rows j(top) to j(bottom) + 1 and point columns i(left) to
+i(right) + 1, where top, bottom, left and right are the first and last rows
+and columns of the pass's pixels in the slot's destination rectangle, rounded
+out to whole 32-byte words, in bursts of at most 256 bytes that never cross
+4 KB. ``MeshAddr`` must be a multiple of 32 and ``SparseWarpMapSfcPad`` a
+multiple of 4 (ALIGNMENT otherwise). ``SparseWarpMapSfcPad`` must be at least
+N, and with ``NonFixedPatchEn`` 1 the regions must add up to the destination
+rectangle (MESH_CONFIG otherwise). Reads therefore stay inside the mesh's
+point rows of ``SparseWarpMapSfcPad`` points each. ``SparseWarpMapWidth`` and
+``SparseWarpMapHeight`` are not used. An error response on a mesh read ends
+the job with READ_BUS. The mesh of a pass is read while earlier passes run,
+so a mesh surface that changes during the job gives undefined results.
 
 Tables
 ------
 
-Curves (EOTF per slot, tone curve per slot, and the job's PQ, inverse PQ and
-OETF curves) follow the VSSLUT surface structure of the reference: four 8-byte
-header words, then 513 entries (1,025 for the tone curve) of 8 bytes holding
-R, G and B as 16-bit values and 2 unused bytes. Header word c (0, 1, 2 for R,
-G, B) holds sixteen 3-bit fields lns_0 to lns_15 in bits 47:0; the input range
-[0, 1) of that channel is split into sixteen equal segments and segment k has
-2^lns_k intervals. The entries of segment k start at the sum of the
-intervals of the segments before it. An input t (U0.16) picks segment k = t[15:12]
-and f = t[11:0]; with n = 2^lns_k, the entry index is base_k + (f n >> 12)
-and the fraction (f n) mod 4096. With interpolation the output is
-e0 + (((e1 - e0) fraction + 2048) >> 12), otherwise e0. Indices past the
-last valid entry use the last valid entry; with mirroring a negative input
-uses its magnitude and negates the output.
+Curves
+~~~~~~
+
+A curve (EOTF and tone curve per slot, the job's PQ, inverse PQ and OETF
+curves) follows the VSSLUT surface structure of the VIC 5.1 configuration
+types header: four 8-byte header words, then 513 entries (1,025 for the tone
+curve) of 8 bytes holding R, G and B as 16-bit values and 2 unused bytes.
+Channel 0 uses the R field, channel 1 the G field and channel 2 the B field;
+the tone curve uses only G. Header word c (0, 1, 2) holds sixteen 3-bit fields
+lns_0 to lns_15 in bits 47:0 for channel c, and word 3 is ignored. Segment k
+has n_k = 2^lns_k intervals and its entries start at base_k, the sum of n_j
+over the segments j < k. N is the number of intervals of the table (512, or
+1,024 for the tone curve), so entry N is the end of the curve.
+
+=========== =================== ================= ============================
+curve       input               entry format      valid entries
+=========== =================== ================= ============================
+EOTF        code address        FP16              ``EotfValidEntryNum``
+PQ (FITP)   light address       U0.16             all 513
+tone        code address        U0.16             ``ToneMapValidEntryNum``
+inverse PQ  code address        FP16              all 513
+OETF        light address       U0.16             all 513
+=========== =================== ================= ============================
+
+A code address is taken from a fixed-point value v (see "Input color").
+Let m = v for v >= 0; for v < 0, m = -v with mirroring enabled and m = 0
+without. If m >= 65536 the lookup is at the end (index N, fraction 0).
+Otherwise the segment is k = m[15:12] and the position f = m[11:0], so the
+sixteen segments split [0, 1) evenly.
+
+A light address is taken from an FP16 value x and the curve's normalization
+factor F (``FitpLutFpNorm`` or ``OetfFpNorm``, an integer read as U0.32).
+NaN gives m = 0. For a negative x (sign bit set) m = -x with mirroring and
+0 without; otherwise m = x. Then U = floor(m F), computed exactly; an infinite
+m or U >= 2^32 looks up the end. The segments are octaves: U < 2^17 is
+segment 0 with f = U[16:5], and otherwise, with p the position of the
+leading one of U (17 to 31), the segment is k = p - 16 and f = U[p-1:p-12].
+Segment 15 therefore covers [2^31, 2^32), segment 1 covers [2^17, 2^18) and
+segment 0 covers [0, 2^17) evenly.
+
+From k and f, with s = f n_k, the index is i = base_k + (s >> 12) and the
+fraction r = s mod 4096. In direct mode (``EotfVssLutMode`` or
+``OetfVssLutMode`` 1) the index is instead (m + h) >> 8 for a code address
+and (U + 2^8 h) >> 24 for a light address, where h is 128 when
+``EotfDirectRound`` or ``OetfDirectRound`` is set and 0 otherwise, and r = 0.
+Let L be the last valid index: valid entries minus one, capped at N, with a
+count of 0 meaning N. The entries used are e0 = entry[min(i, L)] and
+e1 = entry[min(i + 1, L)].
+
+When interpolation is off (the curve's ``Interp`` bit clear) or r = 0 the
+result is e0 unchanged. Otherwise a U0.16 curve gives
+y = e0 + floor(((e1 - e0) r + 2048) / 4096) (floor of a signed value), and an
+FP16 curve gives y = RNE(V / 2^36) as FP16, where E0 and E1 are the exact
+values of e0 and e1 times 2^24 (integers) and V = 4096 E0 + (E1 - E0) r; a
+zero result is +0. An FP16 curve whose e0 or e1 is infinite or NaN gives e0.
+When the address came from a negative value with mirroring, the result is
+negated: -y for U0.16 curves (as a signed fixed-point value) and y with its
+sign bit flipped for FP16 curves.
+
+For example, with lns_k = 5 in every segment (512 even intervals), the code
+address m = 0x1234 gives k = 1, f = 0x234, s = 0x4680, i = 32 + 4 = 36 and
+r = 0x680.
+
+Table loading
+~~~~~~~~~~~~~
+
+A curve is fetched when its stage is enabled in an enabled slot (EOTF in
+either mode, tone curve), or in any enabled slot (PQ, inverse PQ), or for the
+output (OETF). A read error on a table read, or an abort, during the load of
+a job's tables stops the load at once: no further table read is issued, the
+reads already issued are waited for and their data is dropped, and no table
+word is written after the cycle of the error response or of the abort. The
+job then ends in config error with code TABLE_BUS, or is discarded with the
+other queued jobs on abort. Tables are left partly written, which is harmless
+because every job loads every table that it enables before it reads a pixel,
+and a job never uses a curve loaded for another job.
+
+Scaler coefficients
+~~~~~~~~~~~~~~~~~~~
 
 The scaler coefficient table of a slot is 64 rows of 32 bytes: rows 0 to 31
 hold the horizontal filter for phases 0 to 31 and rows 32 to 63 the vertical
 filter. A row holds ten signed 16-bit coefficients (S10 values, sign
 extended) that sum to 256; an N-tap filter uses the first N. It is fetched
-only for scale-mode slots with a filter of more than one tap.
+only for scale-mode slots with a filter of more than one tap, and used only
+when ``FilterOverride`` is 1.
 
 Pixel formats
 -------------
@@ -433,14 +578,166 @@ maps to source X is x - DstLeft, or DstRight - 1 - x with ``SlotFlipX``; with
 ``SlotTranspose`` source X follows the destination Y axis instead (y - DstTop,
 or DstBottom - 1 - y with the flip). Source Y is handled the same way. The
 source position is p = SrcLeft + d StepX + ((StepX - 0x10000) >>> 1) in
-U14.16, with integer part i = p >> 16 and phase p[15:11]. A 1-tap filter
-samples column i + 1 when the phase is 16 or more, else i. An N-tap filter
-(N = 2, 5, 10) samples columns i - floor((N - 1) / 2) + k for k = 0 to N - 1
-with the coefficients of the phase. Samples are clamped to the source box
-[floor(SrcLeft), ceil(SrcRight) - 1], or, when ``SrcMaskPixelFillMode`` is 1,
-a pixel whose position p lies outside [SrcLeft, SrcRight) takes the slot's
-override color. Filtered values are (sum c_k s_k + 128) >> 8, clamped to
-[0, 65535].
+U14.16, with integer part i = p >> 16 and phase p[15:11] (0 to 31). In this
+coordinate column i has its center at i, so the sample point lies phase / 32
+of the way from column i to column i + 1. Source Y gives the row j and its
+phase the same way, with SrcTop and StepY.
+
+The taps of an axis depend on its filter length (``FilterLengthX`` for
+columns, ``FilterLengthY`` for rows):
+
+====== ================================= ==========================
+length taps (columns)                    coefficients
+====== ================================= ==========================
+1      i, or i + 1 when the phase >= 16  none
+2      i, i + 1                          k = 0, 1 from the left
+5      i - 2 to i + 2                    k = 0 to 4 from the left
+10     i - 4 to i + 5                    k = 0 to 9 from the left
+====== ================================= ==========================
+
+Every tap is clamped on its own to the source box, columns to
+[floor(SrcLeft), ceil(SrcRight) - 1] and rows to
+[floor(SrcTop), ceil(SrcBottom) - 1], so near an edge several taps read the
+edge pixel. When ``SrcMaskPixelFillMode`` is 1, a pixel whose position lies
+outside [SrcLeft, SrcRight) in X or [SrcTop, SrcBottom) in Y takes the slot's
+override color instead, and its taps are not used. The taps are then filtered
+as "Filters" describes.
+
+For example, at 2:1 (StepX = 0x20000) with SrcLeft = 0, destination offset 3
+gives p = 0x68000, so i = 6 and the phase is 16. A 5-tap filter takes
+columns 4 to 8 with the phase-16 coefficients, and a 1-tap filter takes
+column 7.
+
+Filters
+~~~~~~~
+
+The resampler filters each slot's taps in the mode chosen by
+``PxlgFilterMode``: 0 separable polyphase (scale mode), 1 the 4x4 LDC filter
+(warp modes) and 2 the 5x5 convolution (scale mode at 1:1). Components are
+filtered one at a time, alpha included, with the same coefficients. A
+component is the 20-bit word that unpack delivers: for fixed-point formats a
+signed code in which 65535 means 1.0, for FP16 formats the FP16 value. Every
+mode takes every source format.
+
+**Tap sums.** Each filter is built from tap sums T(c, s) of taps s_k with S10
+coefficients c_k. For fixed-point sources
+
+    T(c, s) = sat(floor((sum c_k s_k + 128) / 256)),
+
+where sat() saturates to the 20-bit range [-524288, 524287]. For FP16 sources
+T is computed in block floating point:
+
+1. Taps whose coefficient is 0 take no part. If no tap is left, T is +0.
+2. If a tap left is NaN, or the products c_k s_k include both +Inf and -Inf,
+   T is NaN (0x7E00). Otherwise, if a tap left is infinite, T is the infinity
+   of sign(c_k) sign(s_k).
+3. Every finite tap is m 2^(e - 25) with an 11-bit integer m (the hidden bit
+   and the 10 fraction bits, or just the fraction for a subnormal) and e the
+   biased exponent (1 for subnormals). E is the largest e among the taps.
+4. Each tap is aligned to E with four guard bits and truncated toward minus
+   infinity: A_k = floor(sign_k m_k 2^(4 - (E - e_k))), a 16-bit signed value.
+5. S = sum c_k A_k is exact, and T is S 2^(E - 37) rounded once to FP16,
+   to nearest with ties to even. An exact zero is +0, subnormal results are
+   kept and a magnitude that rounds past 65504 gives an infinity.
+
+**Coefficients.** ``FilterOverride`` (filter section) chooses the
+polyphase coefficients of every scale-mode slot. When it is 0 the defaults
+are used: the 2-tap filter of phase f is (256 - 8 f, 8 f), and the 5- and
+10-tap filters come from the tables below, for the band of the axis' step
+(StepX for the horizontal pass, StepY for the vertical pass): 1:1 for a step
+up to 0x10000, 2:1 up to 0x20000 and 4:1 above. When it is 1, the slot's
+scaler coefficient table is used (see "Tables"): row f for the horizontal
+pass and row 32 + f for the vertical pass, coefficient k from the first N.
+Every coefficient of the descriptor and the tables is the signed value of
+bits 9:0 of its 16-bit field.
+
+**Polyphase mode (0).** The horizontal pass runs first. For each tap row
+r_j of the vertical filter it gives h_j = T(cx, row r_j at the column taps),
+with cx the horizontal coefficients of the phase. The vertical pass then gives
+T(cy, h_0 .. h_{N-1}). An axis with a 1-tap filter does no arithmetic: its
+pass passes the one tap unchanged, so a 1-tap by 1-tap slot outputs the source
+pixel exactly. The h_j are 20-bit words of the same kind as the source
+(a saturated code, or FP16 rounded once), which is the strip buffer's format,
+so the horizontal pass rounds once and the vertical pass rounds once.
+
+**LDC mode (1).** Warp passes filter each pixel with 4x4 taps, the block
+that "Warp footprints" places around the source position, with the phases
+given there. The phase-f coefficients are GeoFilterCoeff[f][k] for f up to
+16 and GeoFilterCoeff[32 - f][3 - k] above, the same for both axes and every
+component. The horizontal pass filters the four rows with the X phase and the
+vertical pass filters the four results with the Y phase, as in mode 0.
+
+**2D convolution (2).** The slot is in scale mode at 1:1 with 5-tap filters
+on both axes. The center tap is (i, j), the phases are ignored, and the 25
+taps at columns i - 2 to i + 2 and rows j - 2 to j + 2 are clamped as in
+scale mode. Tap (a, b), with a and b the column and row offsets from the
+center, takes the coefficient named by abs(a) and abs(b):
+
+============ ============ ============ ============
+abs(a)       abs(b) = 0   abs(b) = 1   abs(b) = 2
+============ ============ ============ ============
+0            c0           c1           c3
+1            c1           c2           c4
+2            c3           c4           c5
+============ ============ ============ ============
+
+with c0 to c5 from ``GeoFilterCoeff2D``. With S = sum C P over the 25 taps,
+F = ``FilterAdjustFactor`` (256 means 1.0) and L = ``Log2CoeffSum``, a
+fixed-point component becomes g = floor((F S + 2^(7 + L)) / 2^(8 + L)),
+saturated to 20 bits. For an FP16 source S is the block floating point sum of
+step 5 above and g is F S 2^(E - 45 - L) rounded once to FP16.
+
+Bit c of ``EdgeEnhanceEn`` turns component c (0 R or V, 1 G or Y, 2 B or U)
+into edge enhancement, which adds a cored and limited g to the center pixel P:
+d = 0 when abs(g) < ThreshLow, otherwise d = g clipped to [-ThreshHigh,
+ThreshHigh], or d = g when ``FilterThreshHigh`` is 0. The output is P + d,
+saturated to 20 bits. ThreshLow and ThreshHigh are ``FilterThreshLow`` and
+``FilterThreshHigh`` times 16 for fixed-point sources, and the same fields
+divided by 4096 for FP16 sources, where g and d stay exact and P + d is
+rounded once to FP16 (P counts as a tap for E and the special values, and
+takes part as its aligned value A). Alpha and components without the bit get
+g.
+
+**Bypass and clamp.** With ``PxlgFilterBypassEn`` every mode outputs one tap
+unchanged: the 1-tap choice of each axis in modes 0 and 1 (tap 1 of the block
+below phase 16, else tap 2) and the center tap in mode 2. For fixed-point
+sources the output of every mode is finally clamped by
+``PxlgOutputClampMode``: 0 to [-98303, 163837], which is [-1.5, 2.5), and 1
+to [0, 65535]. FP16 outputs keep their whole range.
+
+.. include:: rsmp_coef_tables.rst.inc
+
+Warp footprints
+~~~~~~~~~~~~~~~
+
+In the warp modes (``GeoTranMode`` 2 and 3) each destination pixel gets the
+sample point sx = Pu - 2^15, sy = Pv - 2^15 in units of 2^-16 source pixels,
+so that integer values fall on pixel centers as p does in scale mode. The
+slot's flips, transpose and scale steps are not used. Along x,
+r = sx + 2^10 is the point rounded to the nearest 1/32 pixel,
+i = floor(r / 2^16), and the phase is bits 15:11 of r. The 4-tap LDC filter
+takes columns i - 1 to i + 2 with the coefficients of that phase, and rows
+follow from sy in the same way. For example sx = 0x2_7C00 (2.484375) gives
+r = 0x2_8000, columns 1 to 4 and phase 16.
+
+Outside the source rectangle the scale-mode rules hold, per tap and per
+pixel:
+
+* A tap column or row outside the source box [floor(SrcLeft),
+  ceil(SrcRight) - 1] x [floor(SrcTop), ceil(SrcBottom) - 1] is replaced by
+  the nearest one inside it.
+* With ``SrcMaskPixelFillMode`` 1 a pixel whose point (sx, sy) lies outside
+  [SrcLeft, SrcRight) x [SrcTop, SrcBottom) takes the slot's override color.
+* A perspective pixel with W <= 0 is invalid and takes the override color
+  whatever ``SrcMaskPixelFillMode`` says.
+
+A quad of PPC pixels is read as one 8x5 footprint when the 4x4 tap blocks of
+its pixels fit in one: after each pixel's first tap column is clamped to
+[floor(SrcLeft) - 3, ceil(SrcRight) - 1], the first columns span at most 4,
+and the first rows, clamped likewise, span at most 1. Otherwise the quad is
+split into as many footprints as it needs, at most PPC, and each footprint
+takes one clock. At four pixels per clock a quad fits for any rotation up to
+19 degrees at 1:1, and for horizontal minification up to 4:3.
 
 Unpack
 ~~~~~~
@@ -579,9 +876,94 @@ planar 4:2:0, 5-tap vertical                     5              0.8
 Input color
 ~~~~~~~~~~~
 
-With every stage bypassed, a fixed-point code c becomes the FP16 value
-RNE(c / 65535), correctly rounded to nearest even, so 65535 gives exactly
-1.0. FP16 sources pass unchanged. Alpha is converted the same way.
+Input color takes every source component as a 20-bit word. A fixed-point
+value v is the signed code itself (65535 means 1.0, negative values and
+values above 1 are kept); an FP16 source gives FP16 values. The stages run in
+the order of the table below, each enabled by its slot bit or bypassed. A
+stage that is bypassed passes its input unchanged. Alpha passes every stage
+unchanged (converted with F at the domain change, for fixed-point sources).
+
+================== ================= =============== ============================
+stage              enable            input           output
+================== ================= =============== ============================
+YUV to RGB         ``FmtMatEn``      fixed           fixed, matrix ``FmtMatCoeff``
+EOTF               ``EotfEn``        fixed           FP16, EOTF curve
+domain change      always            either          FP16, F(v) for fixed v
+RGB to LMS         ``FitpCsc0MatEn`` FP16            FP16, matrix ``FitpCsc0MatCoeff``
+PQ                 ``FitpLutEn``     FP16            fixed, PQ curve
+L'M'S' to ICtCp    ``FitpCsc1MatEn`` fixed           fixed, matrix ``FitpCsc1MatCoeff``
+tone map           ``ToneMapEn``     fixed           fixed, tone curve
+ICtCp to L'M'S'    ``BitpCsc0MatEn`` fixed           fixed, matrix ``BitpCsc0MatCoeff``
+inverse PQ         ``BitpLutEn``     fixed           FP16, inverse PQ curve
+domain change      always            either          FP16, F(v) for fixed v
+LMS to RGB         ``BitpCsc1MatEn`` FP16            FP16, matrix ``BitpCsc1MatCoeff``
+================== ================= =============== ============================
+
+F(v) = RNE(v / 65535), correctly rounded to nearest even, so 65535 gives
+exactly 1.0 and v = -98303 gives -1.5. Channels 0, 1 and 2 are R, G and B
+(L, M, S; Cp, I, Ct, as in the VSSLUT surface structure), so the ICtCp
+matrices produce Cp in row 0, I in row 1 and Ct in row 2. The configuration
+check rejects (code COLOR_CHAIN) a slot that enables the L'M'S' to ICtCp,
+tone map, ICtCp to L'M'S' or inverse PQ stage without the PQ stage, so a
+fixed-point stage never receives an FP16 value. FP16 sources may not enable
+the YUV matrix or the EOTF (code FP16_FILTER).
+
+Matrices
+~~~~~~~~
+
+Coefficients C[i][j] are signed 32-bit integers read as S5.16 (65536 means
+1.0); output i uses row i, inputs x0 to x2 and the offset column j = 3.
+
+A fixed-point matrix computes
+a = C[i][0] v0 + C[i][1] v1 + C[i][2] v2 + 65536 C[i][3]
+exactly and gives floor((a + 32768) / 65536), saturated to the 20-bit range
+[-524288, 524287]. An offset of 65536 therefore adds one code step of 1.0.
+
+An FP16 matrix computes C[i][0] x0 + C[i][1] x1 + C[i][2] x2 + C[i][3]
+exactly, with each coefficient meaning C / 65536, and rounds once to FP16
+(round to nearest even; a finite sum beyond the FP16 range rounds to an
+infinity as round-to-nearest-even does). An exact zero is +0 and subnormals
+are kept. If an input is NaN, an infinite input meets a zero coefficient, or
+two products are opposite infinities, the output is NaN (0x7E00); otherwise an
+infinite product gives that infinity.
+
+Tone map
+~~~~~~~~
+
+The tone map works on I (channel 1), Ct (channel 2) and Cp (channel 0). Let
+t = min(max(I, 0), 65535). The tone curve, looked up with the code address of
+I (so a negative I reads entry 0 and I >= 65536 the end, without mirroring),
+gives T. The output I is T.
+
+The ratio R (U1.16) follows ``ToneMapCcFactormode``, with
+Q(a, b) = floor(65536 a / b):
+
+==== ========================== ===============================================
+mode ratio                      when the divisor is 0
+==== ========================== ===============================================
+0    Q(min(t, T), max(t, T))    65536
+1    Q(T, max(t, T))            65536
+2    min(Q(T, t), 131071)       65536 if T = 0, else 131071
+3    65536
+==== ========================== ===============================================
+
+For a region with weights w0, w1 (U1.8) and threshold h (U0.8) the factor
+is G = floor((w0 R + w1 max(R - 256 h, 0) + 128) / 256) (U3.16). With
+x = t >> 2 (14 bits) and the region bounds ``Tmo_lt_end``, ``Tmo_mt_start``,
+``Tmo_mt_end`` and ``Tmo_ht_start`` (read as 16-bit integers), the factor is
+chosen by the first rule that holds:
+
+* x <= lt_end: the low-tone factor G_lt;
+* lt_end < x < mt_start: the blend of G_lt and G_mt with
+  d = mt_start - lt_end and a = ((x - lt_end) floor(2^24 / d)) >> 8;
+* x <= mt_end: G_mt;
+* x < ht_start: the blend of G_mt and G_ht with d = ht_start - mt_end and
+  a = ((x - mt_end) floor(2^24 / d)) >> 8;
+* otherwise the high-tone factor G_ht.
+
+A blend of Ga and Gb is Ga + floor(((Gb - Ga) a + 32768) / 65536). The
+outputs are Ct' = floor((Ct G + 32768) / 65536) and likewise Cp', both
+saturated to the 20-bit range.
 
 Blender
 ~~~~~~~
@@ -632,15 +1014,316 @@ Alpha fill and output
 ``AlphaFillMode`` chooses the output alpha: 0 OPAQUE gives 1.0; 1 BACKGROUND
 gives the background alpha; 2 DESTINATION leaves the alpha bytes in memory
 unwritten; 4 COMPOSITED gives the blended alpha; 5 SOURCE_ALPHA gives the fill
-alpha. Colors are the blended values.
+alpha. Colors are the results of the output color stage that ``OutgSrcSel``
+selects (see "Output color").
 
-With OCSC0, OETF and OCSC1 bypassed (``OutgSrcSel`` OCSC0) the formatter takes
-the FP16 values. For an n-bit fixed-point component, NaN gives 0, the value is
-clamped to [0, 1] and code = round(v (2^n - 1)) is computed exactly with
-``OutGRoundMode``: 0 truncates, 1 rounds half away from zero, 2 rounds half to
-even. FP16 outputs store the FP16 values after ``OutGFp16HandleMode``.
+For an n-bit fixed-point component the formatter takes an FP16 value v (NaN
+gives 0), clamps it to [0, 1] and computes code = round(v (2^n - 1)) exactly
+with ``OutGRoundMode``: 0 truncates, 1 rounds half away from zero, 2 rounds
+half to even. A fixed-point value c is clamped to [0, 65535] and gives
+code = round(c (2^n - 1) / 65535) with the same modes; this quotient is never
+a tie for n = 2, 8 or 10, so modes 1 and 2 agree there. Alpha is always FP16
+at the formatter. FP16 outputs store the FP16 values after
+``OutGFp16HandleMode``.
+
+Output color
+~~~~~~~~~~~~
+
+Drained pixels pass OCSC0, the OETF and OCSC1, each enabled by its
+``OutConfig`` bit or bypassed, and ``OutgSrcSel`` picks the stage whose
+result goes to the formatter (``TnrSrcSel`` the one for TNR). Alpha passes
+unchanged.
+
+================ ================= ======== ======================================
+stage            enable            input    output
+================ ================= ======== ======================================
+OCSC0            ``OCsc0MatrixEn`` FP16     FP16, matrix ``OCsc0MatCoeff``
+OETF             ``OetfEn``        FP16     fixed, OETF curve (light address)
+OCSC1            ``OCsc1MatrixEn`` fixed    fixed, matrix ``OCsc1MatCoeff``
+================ ================= ======== ======================================
+
+The matrices are computed as in "Input color". Before the OETF lookup, a
+finite x of magnitude below T 2^-13, where T is ``OetfNoiseThreshold`` (U3.3 in units
+of 1/1024), becomes +0; T = 0 disables this. The configuration check rejects
+(code COLOR_CHAIN) OCSC1 without the OETF, and the FP16 RGBA output format
+with ``OutgSrcSel`` other than OCSC0. The value at the formatter is therefore
+fixed-point when ``OutgSrcSel`` is OETF or OCSC1 with the OETF enabled, and
+FP16 otherwise.
+
+With ``OutGClampEn`` each color component is clamped to
+[``OutGClamp*Min``, ``OutGClamp*Max``] (R, G, B limits for channels 0, 1, 2)
+before the formatter: a fixed-point value against the limits as U0.16 codes,
+an FP16 value for the FP16 RGBA format against the limits as FP16 values, and
+an FP16 value for a fixed-point format against F(limit). The result is
+max(min_c, min(max_c, value)) with the limit's own value where it applies;
+NaN passes unchanged and -0 compares equal to +0.
+
+FP16 special values
+~~~~~~~~~~~~~~~~~~~
+
+A stage that applies a handling mode changes its FP16 outputs after
+recording them: KEEP leaves them, SET_ZERO turns every infinity and NaN into
++0, CLIP turns -Inf into -65504 (0xFBFF), +Inf into 65504 (0x7BFF) and NaN
+into +0.
+
+============ ===================== ====================== ==========================
+WARN field   recorded on           handling mode          when
+============ ===================== ====================== ==========================
+UNPACK       FP16 source values    ``SCFp16HandleMode``   every FP16 source
+FITP_CSC0    RGB to LMS outputs    ``SCFp16HandleMode``   stage enabled
+BITP_CSC1    LMS to RGB outputs    ``SCFp16HandleMode``   stage enabled
+BLENDER      blended components    none                   see "Blender"
+OCSC0        OCSC0 outputs         ``OutGFp16HandleMode`` stage enabled
+OUTPUT       FP16 formatter inputs ``OutGFp16HandleMode`` FP16 RGBA output
+============ ===================== ====================== ==========================
+
+The color-stage warnings count the three color components of the pixels that
+a pass or a drain carries (lanes masked off are not counted). OUTPUT counts
+every written component that is FP16 at the formatter, alpha included.
+Elsewhere FP16 specials follow the rules above: a light address reads entry
+0 for NaN and the end for an infinity, and FP16 curves skip interpolation next
+to a non-finite entry. F never produces a special value.
 
 Features specified here and not built yet are listed in the known issues.
+
+Temporal noise reduction
+------------------------
+
+With ``TnrEn`` set (large build only), every drained pixel also goes to the
+TNR unit, which filters the composed frame against the previous TNR frame and
+writes two more surfaces: the TNR frame, in ``TnrOutFormat`` at the
+``TnrOutPlane`` fields, and the alpha surface at ``AlphaAddr``. The next job
+of a sequence normally passes this job's TNR frame and alpha surface as its
+``PrevPlane0Addr`` and ``PrevAlphaAddr``. The main output is written as
+without TNR.
+
+Input and surfaces
+~~~~~~~~~~~~~~~~~~
+
+TNR works on the whole output image, W = ``OutImgWidth`` + 1 by
+H = ``OutImgHeight`` + 1, which is why it requires the target to equal the
+image. Its input at pixel (x, y) is the R, G and B value of the stage named by
+``TnrSrcSel``. Those stages still carry FP16 (OCSC0, the OETF and OCSC1 are in
+bypass), and TNR turns each value v into a 16-bit code: NaN and negative
+values give 0, values of 1.0 and above give 65535, and otherwise the code is
+v x 65535 rounded to nearest, ties to even (0.5 gives 32768). Alpha is not
+used.
+
+Channel 1 (G, or Y) is the luma channel, and channels 0 and 2 (R and B, or
+V and U) are chroma channels: each uses the luma or chroma parameters below.
+
+=================== ==============================================================
+surface             layout
+=================== ==============================================================
+TNR frame           ``TnrOutFormat``, one of A8B8G8R8, A8R8G8B8, B8G8R8A8,
+                    R8G8B8A8 or A2R10G10B10, plane 0 at ``TnrOutPlane0Addr``
+                    with ``TnrOutPlane0Pitch``; alpha is written as all ones
+previous frame      same format, at ``PrevPlane0Addr`` with ``PrevPlane0Pitch``
+alpha               16 bits per pixel, little-endian, at ``AlphaAddr`` with
+                    ``AlphaPitch``; bits 10:0 hold the alpha as U1.10 (0 to
+                    1024), bits 15:11 are zero
+previous alpha      same layout at ``PrevAlphaAddr`` with ``AlphaPitch``; bits
+                    15:11 are ignored
+apron scratch       ``8 x ApronPitch`` bytes at ``ApronAddr`` (see "Tiles, lag and apron")
+=================== ==============================================================
+
+The previous frame is unpacked like a slot of the same format, with
+``TnrBitDepthUpConvMode`` in place of the slot's ``BitDepthUpConvMode``
+(mode 0 replicates, since the formats are RGB). With replication an n-bit
+code k reads back as the 16-bit code whose rounding to n bits gives k again.
+
+Outside the image, the current frame, the previous frame and the previous
+alpha take the value of the nearest pixel inside (edge replication). Below,
+C_c(x, y) is channel c of the current input code, P_c(x, y) the unpacked
+previous code, PA(x, y) the previous alpha, and ``>>`` an arithmetic shift.
+
+Rounding
+~~~~~~~~
+
+ROUND(t, k) below is t / 2^k rounded to an integer by the rule that the step
+names, one of three:
+
+* TRUNC(t, k) rounds toward zero;
+* AFZ(t, k) rounds to nearest, ties away from zero;
+* RNE(t, k) rounds to nearest, ties to even.
+
+``TnrAlphaRoundMode`` 0 uses TRUNC for the alpha calculation (steps 2 and 4)
+and AFZ for the temporal blend (step 8); mode 1 uses AFZ and RNE.
+``TnrBetaRoundMode`` picks the same pairs for the beta calculation (step 5)
+and the spatial blend (step 7).
+
+Per-pixel steps
+~~~~~~~~~~~~~~~
+
+Every pixel (x, y) of the image goes through these steps. Fields are the TNR
+section's integers (U1.10 values run from 0 to 2047, 1024 meaning 1.0).
+
+1. **SAD.** For each of the nine offsets (i, j) with i, j in {-1, 0, 1},
+   d_c = abs((C_c(x+i, y+j) >> 4) - (P_c(x+i, y+j) >> 4)), a 12-bit
+   difference.
+   With wL = ``SadWeightLuma`` and wC = (32 - wL) >> 1 (0 when wL > 32), the
+   weighted SAD is S = sum over the nine offsets of wL d_1 + wC (d_0 + d_2),
+   and m = min(4095, (S x ``SadMultipler``) >> 8).
+
+2. **Alpha LUT.** With k = m >> 9 and f = m mod 512, and L_n the low 11 bits
+   of ``AlphaLutValue[n]``, a0 = L_k + ROUND((L_(k+1) - L_k) f, 9), with the
+   alpha calculation rounding, then a0 = min(a0, 1024).
+
+3. **Clamp and cap.** For the luma channel, b = min(max(a0, ``AlphaMinLuma``),
+   ``AlphaMaxLuma``) when ``AlphaClip`` is set, else a0; then b = min(b, 1024).
+   With ``AlphaTempRestrict`` set, e = min(b, PA(x, y) + ``AlphaTempIncCap``),
+   else e = b. The chroma channels do the same with ``AlphaMinChroma`` and
+   ``AlphaMaxChroma``, giving their own e. The luma e is the value written to
+   the alpha surface at (x, y).
+
+4. **IIR scale.** alpha = min(1024, ROUND(e x ``AlphaScaleIir``, 10)), with the
+   alpha calculation rounding, per luma and chroma.
+
+5. **Beta.** beta = ``BetaMax`` if alpha >= ``BetaX1``; otherwise ``BetaMin`` if
+   alpha <= ``BetaX2``; otherwise ``BetaMax`` - ROUND((``BetaX1`` - alpha) x
+   ``BetaCalcStep``, 5) with the beta calculation rounding, clamped to
+   [0, 1024]. Beta is also limited to 1024 in the first two cases.
+
+6. **Bilateral filter.** See the next section; it gives F_c from the 5x5
+   neighbourhood of C_c.
+
+7. **Spatial blend.** With ``BetaBlend`` set,
+   s_c = C_c(x, y) + ROUND(beta (F_c - C_c(x, y)), 10) with the spatial blend
+   rounding; otherwise s_c = C_c(x, y).
+
+8. **Temporal blend.** With ``AlphaBlend`` set,
+   o_c = s_c + ROUND(alpha (P_c(x, y) - s_c), 10) with the temporal blend
+   rounding; otherwise o_c = s_c. The results stay in [0, 65535].
+
+9. **Output.** Each o_c becomes an n-bit code (n = 8, or 10 for A2R10G10B10)
+   as round(o_c (2^n - 1) / 65535), computed exactly: ``TnrOutGRoundMode`` 0
+   truncates, and 1 and 2 round to nearest (these never meet a tie, since
+   65535 is odd). Mode 3 (stochastic) is not available for TNR.
+
+Steps 2 to 5 use the luma values for channel 1 and the chroma values for
+channels 0 and 2.
+
+Bilateral filter
+~~~~~~~~~~~~~~~~
+
+The filter of channel c at (x, y) weighs the 25 values v = C_c(x+i, y+j),
+i and j from -2 to 2, with the table of the channel's class (luma c0 to c5 in
+``BilateralDomainCoeffTable`` bytes 0 to 5, chroma in bytes 6 to 11; range
+tables and shifts likewise). The domain coefficient is picked by distance:
+
+.. code-block:: text
+
+   c5 c4 c3 c4 c5
+   c4 c2 c1 c2 c4
+   c3 c1 c0 c1 c3
+   c4 c2 c1 c2 c4
+   c5 c4 c3 c4 c5
+
+This is the symmetric form, coefficient index by i^2 + j^2 (0, 1, 2, 4, 5, 8
+give c0 to c5). The reference's drawing differs in three corners; we use the
+symmetric one.
+
+* Domain weight D = the coefficient when ``BilateralDomain`` is set, else 256.
+* Range weight R = table[min(63, abs((v >> 4) - (C_c(x, y) >> 4)) >> shift)]
+  when ``BilateralRange`` is set, else 256, with the 64-entry range table
+  and ``BilateralRange*Shift`` of the class.
+* Tap weight w = (D x R) >> 8, from 0 to 256.
+
+With Wsum = sum of w (at most 6,400) and Ssum = sum of w v, F_c = C_c(x, y)
+when Wsum is 0. Otherwise F_c = min(65535, (Ssum x r1 + 2^(23+e)) >> (24+e)),
+where r1 approximates 2^24 / (Wsum / 2^e) by a 128-entry table and one
+Newton step, exactly as follows:
+
+* e = floor(log2 Wsum), from 0 to 12, and n = Wsum << (12 - e), from 4096
+  to 8191;
+* i = (n >> 5) mod 128 and r0 = T[i] = floor((2^25 + b) / (2 b)) with
+  b = 257 + 2 i (so T[0] = 65281 and T[127] = 32832);
+* d = 2^29 - n r0, then r1 = (r0 (d >> 10)) >> 10.
+
+r1 never exceeds 2^24 and is low by at most 1.8e-5 relative, so F_c can fall
+one 16-bit code below the rounded weighted mean. For example, Wsum = 1 gives
+n = 4096, i = 0, r0 = 65281, d = 269,479,936 and r1 = 16,776,961, so a lone
+weight on the value 65535 gives F_c = 65534.
+
+Tiles, lag and apron
+~~~~~~~~~~~~~~~~~~~~
+
+TNR handles the image in the tiles of the composition but lags them by two
+pixels, because a 5x5 window needs pixels of the tiles to the right and
+below. For tile (tx, ty) it produces the pixels with
+max(0, tx - 2) <= x < tx + 62 and max(0, ty - 2) <= y < ty + 30; a tile at
+the right edge of the image extends its columns to W and one at the bottom
+extends its rows to H. Each pixel of the image is produced exactly once.
+
+The two columns on the left come from the four columns of the previous tile
+kept on chip. The rows above come from the apron scratch surface: every tile
+that has a tile below it (ty + 32 < H) writes its composed input of rows
+ty + 28 to ty + 31 and columns tx - 4 to tx + 63 there, and the tile below
+reads them back. Apron row r (0 to 3) of tile (tx, ty), with tile row
+q = ty / 32 and tile column t = tx / 64, lives at
+
+``ApronAddr + (4 (q mod 2) + r) x ApronPitch + 544 t + 8 k``
+
+for k = 0 to 67, pixel k holding column tx - 4 + k as R, G, B 16-bit codes
+at bytes 0, 2 and 4 and zero at bytes 6 and 7. Pixels whose column lies
+outside [0, W) are not written. ``ApronPitch`` must hold 544 bytes per tile
+column, and the scratch surface takes 8 x ``ApronPitch`` bytes. The tile below
+reads the 17 words of each of its four apron rows (also those never written,
+whose contents it ignores) only once every write of the TNR client up to the
+last apron write of that tile has its B response, or has been dropped by an
+abort or error.
+
+Reads, writes and their order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+TNR reads the previous frame, the previous alpha and the apron through their
+own read IDs (see "AXI IDs"). It reads only 32-byte words that hold pixels
+of the image (rows 0 to H - 1, words holding columns 0 to W - 1) and words of
+the apron scratch surface. The TNR frame and apron writes go through the write
+DMA's TNR client and the alpha surface through its alpha client, arbitrated
+with the output client by the weights ``WeightOut``, ``WeightTnr`` and
+``WeightAlpha``. TNR writes each byte of the TNR frame and alpha surface
+exactly once; pixels outside the image are never written. The order of
+writes across the output, TNR frame, alpha and apron surfaces is free. The
+surfaces of one job must not overlap one another or any source, and the
+result is undefined otherwise.
+
+Abort, errors and reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An error response on a TNR read ends the job in bus error (READ_BUS); the
+data is used as if valid. Abort and errors take the common path: tiles
+already started reach TNR, TNR processes them, and its writes that have not
+been issued are dropped, which also releases any apron read waiting for
+them. The job completes once TNR holds no tile and no TNR read or write is
+outstanding, so the next job always starts. After an abort or error the TNR
+frame, alpha and apron surfaces are undefined. Reset clears all TNR state.
+
+TNR checks
+~~~~~~~~~~
+
+These job-level checks apply when ``TnrEn`` is set, besides the ones above.
+
+============= ===================================================================
+code          rule
+============= ===================================================================
+FEATURE       the build has TNR
+TNR_CONFIG    target equal to the output image, ``SubFrameEn`` clear, no output
+              flip or transpose
+FORMAT        ``TnrOutFormat`` is one of the five formats of the surface table
+RESERVED_ENUM ``TnrSrcSel`` is not a reserved hub code and
+              ``TnrBitDepthUpConvMode`` is not 3
+FEATURE       ``TnrOutGRoundMode`` is not 3, and ``AlphaSmooth``,
+              ``AlphaFastRecoverLutEn``, ``LegacyModeEn`` and ``PowerSave8BEn``
+              are clear
+ALIGNMENT     TNR frame, previous frame, alpha and apron addresses and pitches
+              are multiples of 32 bytes; the TNR frame and previous pitches
+              hold 4 W bytes, the alpha pitch 2 W, the apron pitch
+              544 x ceil(W / 64)
+============= ===================================================================
+
+A rotated camera in a TNR job is turned by its slot's own ``SlotFlipX``,
+``SlotFlipY`` and ``SlotTranspose``.
 
 Performance
 -----------
