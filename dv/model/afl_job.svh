@@ -137,8 +137,10 @@ class afl_slot_cfg;
   bit [3:0] mask;
 
   afl_slot_color color = new();
+  afl_slot_yuv yuv = new();
 
   function int unsigned plane_count();
+    if (afl_yuv_format::is_yuv(format)) return afl_yuv_format::plane_count(format);
     return format == FMT_NV12 ? 2 : 1;
   endfunction
 
@@ -147,6 +149,8 @@ class afl_slot_cfg;
   endfunction
 
   function int unsigned plane_row_bytes(int unsigned plane);
+    if (afl_yuv_format::is_yuv(format))
+      return afl_yuv_format::row_bytes(format, plane, plane == 0 ? luma_wpad : chroma_wpad);
     if (format == FMT_NV12) return plane == 0 ? luma_wpad : 2 * chroma_wpad;
     return luma_wpad * format_bytes(format);
   endfunction
@@ -637,6 +641,7 @@ class afl_job;
         put(image, base + D_SLOT_PLANE0PITCH + 4 * p, 0, 32, slot.plane_pitch[p]);
       end
       slot.color.pack(image, base);
+      slot.yuv.pack(image, base);
     end
   endfunction
 
@@ -769,6 +774,7 @@ class afl_job;
         slot.plane_pitch[p] = 32'(get(image, base + D_SLOT_PLANE0PITCH + 4 * p, 0, 32));
       end
       slot.color.unpack(image, base);
+      slot.yuv.unpack(image, base);
     end
   endfunction
 

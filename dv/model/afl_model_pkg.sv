@@ -10,10 +10,14 @@ package afl_model_pkg;
   typedef class afl_image;
   typedef class afl_color_tables;
   typedef class afl_ref_color;
+  typedef class afl_slot_yuv;
+  typedef class afl_yuv_format;
+  typedef class afl_ref_yuv;
   `include "afl_color_cfg.svh"
   `include "afl_job.svh"
   `include "afl_ref_model.svh"
   `include "afl_ref_color.svh"
+  `include "afl_ref_yuv.svh"
   `include "afl_scoreboard.svh"
 
 endpackage

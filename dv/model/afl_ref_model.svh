@@ -83,6 +83,8 @@ class afl_ref_model;
         warn_unpack |= flags(raw);
         pixel[c] = int'(afl_fp16::special(raw, slot.fp16_mode));
       end
+    end else if (afl_yuv_format::is_yuv(slot.format)) begin
+      afl_ref_yuv::unpack(image, slot, column, row, pixel);
     end else begin
       unsupported++;
       foreach (pixel[c]) pixel[c] = 0;
