@@ -18,6 +18,7 @@ package afl_tests_pkg;
   `include "afl_reset_tests.svh"
   `include "afl_review_tests.svh"
   `include "afl_color_tests.svh"
+  `include "afl_yuv_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -58,6 +59,10 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_color_table_abort_test)
     `AFL_ADD_TEST(afl_color_table_error_test)
     `AFL_ADD_TEST(afl_color_curves_4layer_test)
+    `AFL_ADD_TEST(afl_yuv_formats_test)
+    `AFL_ADD_TEST(afl_yuv_partial_420_test)
+    `AFL_ADD_TEST(afl_yuv_config_errors_test)
+    `AFL_ADD_TEST(afl_yuv_perf_4layer_test)
 `endif
   endfunction
 
