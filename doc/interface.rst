@@ -346,34 +346,41 @@ has n_k = 2^lns_k intervals and its entries start at base_k, the sum of n_j
 over the segments j < k. N is the number of intervals of the table (512, or
 1,024 for the tone curve), so entry N is the end of the curve.
 
-=========== =================== ================= ============================
-curve       input               entry format      valid entries
-=========== =================== ================= ============================
-EOTF        code address        FP16              ``EotfValidEntryNum``
-PQ (FITP)   light address       U0.16             all 513
-tone        code address        U0.16             ``ToneMapValidEntryNum``
-inverse PQ  code address        FP16              all 513
-OETF        light address       U0.16             all 513
-=========== =================== ================= ============================
+=========== ============== ======== ======= =========================
+curve       input          B        result  valid entries
+=========== ============== ======== ======= =========================
+EOTF        code, 16 bits  12       FP32    ``EotfValidEntryNum``
+PQ (FITP)   light          20       P       all 513
+tone        code, 24 bits  20       P       ``ToneMapValidEntryNum``
+inverse PQ  code, 24 bits  20       FP32    all 513
+OETF        light          20       code    all 513
+=========== ============== ======== ======= =========================
 
-A code address is taken from a fixed-point value v (see "Input color").
-Let m = v for v >= 0; for v < 0, m = -v with mirroring enabled and m = 0
-without. If m >= 65536 the lookup is at the end (index N, fraction 0).
-Otherwise the segment is k = m[15:12] and the position f = m[11:0], so the
-sixteen segments split [0, 1) evenly.
+EOTF and inverse PQ entries are FP16; PQ, tone and OETF entries are U0.16.
+The result formats are described under "Input color": FP32 is a linear-light
+value, P a PQ-domain value with 24 fraction bits and code a 16-bit output
+code.
 
-A light address is taken from an FP16 value x and the curve's normalization
+A code address is taken from a fixed-point value v with W fraction bits (16
+for a source code, 24 for a P value). Let m = v for v >= 0; for v < 0,
+m = -v with mirroring enabled and m = 0 without. If m >= 2^W the lookup is at
+the end (index N, fraction 0). Otherwise the segment is k = m[W-1:W-4] and
+the position f = m[W-5:0], a B-bit number, so the sixteen segments split
+[0, 1) evenly.
+
+A light address is taken from an FP32 value x and the curve's normalization
 factor F (``FitpLutFpNorm`` or ``OetfFpNorm``, an integer read as U0.32).
 NaN gives m = 0. For a negative x (sign bit set) m = -x with mirroring and
 0 without; otherwise m = x. Then U = floor(m F), computed exactly; an infinite
 m or U >= 2^32 looks up the end. The segments are octaves: U < 2^17 is
-segment 0 with f = U[16:5], and otherwise, with p the position of the
-leading one of U (17 to 31), the segment is k = p - 16 and f = U[p-1:p-12].
-Segment 15 therefore covers [2^31, 2^32), segment 1 covers [2^17, 2^18) and
-segment 0 covers [0, 2^17) evenly.
+segment 0 with f = 8 U, and otherwise, with p the position of the leading
+one of U (17 to 31), the segment is k = p - 16 and
+f = floor((U - 2^p) 2^(20 - p)), a 20-bit number. Segment 15 therefore
+covers [2^31, 2^32), segment 1 covers [2^17, 2^18) and segment 0 covers
+[0, 2^17) evenly.
 
-From k and f, with s = f n_k, the index is i = base_k + (s >> 12) and the
-fraction r = s mod 4096. In direct mode (``EotfVssLutMode`` or
+From k and f, with s = f n_k, the index is i = base_k + (s >> B) and the
+fraction r = s mod 2^B. In direct mode (``EotfVssLutMode`` or
 ``OetfVssLutMode`` 1) the index is instead (m + h) >> 8 for a code address
 and (U + 2^8 h) >> 24 for a light address, where h is 128 when
 ``EotfDirectRound`` or ``OetfDirectRound`` is set and 0 otherwise, and r = 0.
@@ -381,19 +388,23 @@ Let L be the last valid index: valid entries minus one, capped at N, with a
 count of 0 meaning N. The entries used are e0 = entry[min(i, L)] and
 e1 = entry[min(i + 1, L)].
 
-When interpolation is off (the curve's ``Interp`` bit clear) or r = 0 the
-result is e0 unchanged. Otherwise a U0.16 curve gives
-y = e0 + floor(((e1 - e0) r + 2048) / 4096) (floor of a signed value), and an
-FP16 curve gives y = RNE(V / 2^36) as FP16, where E0 and E1 are the exact
-values of e0 and e1 times 2^24 (integers) and V = 4096 E0 + (E1 - E0) r; a
-zero result is +0. An FP16 curve whose e0 or e1 is infinite or NaN gives e0.
-When the address came from a negative value with mirroring, the result is
-negated: -y for U0.16 curves (as a signed fixed-point value) and y with its
-sign bit flipped for FP16 curves.
+With interpolation off (the curve's ``Interp`` bit clear) r is taken as 0.
+Floors below are of signed values.
 
-For example, with lns_k = 5 in every segment (512 even intervals), the code
-address m = 0x1234 gives k = 1, f = 0x234, s = 0x4680, i = 32 + 4 = 36 and
-r = 0x680.
+* P result: y = 256 e0 + floor(((e1 - e0) r 2^(20 - B) + 2^11) / 2^12).
+* code result: y = e0 + floor(((e1 - e0) r 2^(20 - B) + 2^19) / 2^20).
+* FP32 result: with E0 and E1 the exact values of e0 and e1 times 2^24
+  (integers), V = 2^B E0 + (E1 - E0) r and y = RNE(V / 2^(24 + B)) rounded to
+  FP32. A zero result is +0. When e0 or e1 is infinite or NaN, y is e0
+  widened to FP32 (NaN as 0x7FC00000).
+
+When the address came from a negative value with mirroring, the result is
+negated: -y for P and code results and y with its sign bit flipped for FP32
+results.
+
+For example, with lns_k = 5 in every segment (512 even intervals), the 16-bit
+code address m = 0x1234 gives k = 1, f = 0x234, s = 0x4680, i = 32 + 4 = 36
+and r = 0x680.
 
 Table loading
 ~~~~~~~~~~~~~
@@ -501,36 +512,48 @@ before this handling.
 Input color
 ~~~~~~~~~~~
 
-Input color takes every source component as a 20-bit word. A fixed-point
-value v is the signed code itself (65535 means 1.0, negative values and
-values above 1 are kept); an FP16 source gives FP16 values. The stages run in
-the order of the table below, each enabled by its slot bit or bypassed. A
-stage that is bypassed passes its input unchanged. Alpha passes every stage
-unchanged (converted with F at the domain change, for fixed-point sources).
+Input color takes every source component as a 20-bit word and works in three
+number domains:
 
-================== ================= =============== ============================
-stage              enable            input           output
-================== ================= =============== ============================
-YUV to RGB         ``FmtMatEn``      fixed           fixed, matrix ``FmtMatCoeff``
-EOTF               ``EotfEn``        fixed           FP16, EOTF curve
-domain change      always            either          FP16, F(v) for fixed v
-RGB to LMS         ``FitpCsc0MatEn`` FP16            FP16, matrix ``FitpCsc0MatCoeff``
-PQ                 ``FitpLutEn``     FP16            fixed, PQ curve
-L'M'S' to ICtCp    ``FitpCsc1MatEn`` fixed           fixed, matrix ``FitpCsc1MatCoeff``
-tone map           ``ToneMapEn``     fixed           fixed, tone curve
-ICtCp to L'M'S'    ``BitpCsc0MatEn`` fixed           fixed, matrix ``BitpCsc0MatCoeff``
-inverse PQ         ``BitpLutEn``     fixed           FP16, inverse PQ curve
-domain change      always            either          FP16, F(v) for fixed v
-LMS to RGB         ``BitpCsc1MatEn`` FP16            FP16, matrix ``BitpCsc1MatCoeff``
-================== ================= =============== ============================
+* code: a fixed-point source value v, the signed 20-bit code itself (65535
+  means 1.0; negative values and values above 1 are kept);
+* FP32: a linear-light value in IEEE binary32, used from the EOTF to the PQ
+  stage and from the inverse PQ to the end;
+* P: a PQ-domain value, a signed 28-bit integer p meaning p / 2^24.
 
-F(v) = RNE(v / 65535), correctly rounded to nearest even, so 65535 gives
-exactly 1.0 and v = -98303 gives -1.5. Channels 0, 1 and 2 are R, G and B
-(L, M, S; Cp, I, Ct, as in the VSSLUT surface structure), so the ICtCp
-matrices produce Cp in row 0, I in row 1 and Ct in row 2. The configuration
-check rejects (code COLOR_CHAIN) a slot that enables the L'M'S' to ICtCp,
-tone map, ICtCp to L'M'S' or inverse PQ stage without the PQ stage, so a
-fixed-point stage never receives an FP16 value. FP16 sources may not enable
+The stages run in the order of the table below, each enabled by its slot bit
+or bypassed. A bypassed stage passes its input unchanged. Alpha passes every
+stage unchanged apart from the domain change.
+
+================== ================= ====== ======= ==============================
+stage              enable            input  output  with
+================== ================= ====== ======= ==============================
+YUV to RGB         ``FmtMatEn``      code   code    ``FmtMatCoeff``
+EOTF               ``EotfEn``        code   FP32    EOTF curve
+domain change      always            code   FP32    F(v), alpha too
+RGB to LMS         ``FitpCsc0MatEn`` FP32   FP32    ``FitpCsc0MatCoeff``
+PQ                 ``FitpLutEn``     FP32   P       PQ curve
+L'M'S' to ICtCp    ``FitpCsc1MatEn`` P      P       ``FitpCsc1MatCoeff``
+tone map           ``ToneMapEn``     P      P       tone curve
+ICtCp to L'M'S'    ``BitpCsc0MatEn`` P      P       ``BitpCsc0MatCoeff``
+inverse PQ         ``BitpLutEn``     P      FP32    inverse PQ curve
+LMS to RGB         ``BitpCsc1MatEn`` FP32   FP16    ``BitpCsc1MatCoeff``
+output             always            FP32   FP16    RNE to FP16
+================== ================= ====== ======= ==============================
+
+The domain change turns a code v (color and alpha) into F(v) = RNE(v / 65535)
+rounded to FP16 and held exactly in FP32, so 65535 gives exactly 1.0 and
+-98303 gives -1.5; FP32 values (after the EOTF) and FP16 sources pass. The
+output rounds an FP32 value to FP16 with round to nearest even; a magnitude
+of 65520 or more gives an infinity. With every stage bypassed a code
+therefore becomes F(v), and FP16 sources pass unchanged.
+
+Channels 0, 1 and 2 are R, G and B (L, M, S; Cp, I, Ct, as in the VSSLUT
+surface structure), so the ICtCp matrices produce Cp in row 0, I in row 1
+and Ct in row 2. The configuration check rejects (code COLOR_CHAIN) a slot
+that enables the L'M'S' to ICtCp, tone map or ICtCp to L'M'S' stage, or the
+inverse PQ, without the PQ stage, or the PQ stage without the inverse PQ, so
+a stage never receives a value of another domain. FP16 sources may not enable
 the YUV matrix or the EOTF (code FP16_FILTER).
 
 Matrices
@@ -539,26 +562,29 @@ Matrices
 Coefficients C[i][j] are signed 32-bit integers read as S5.16 (65536 means
 1.0); output i uses row i, inputs x0 to x2 and the offset column j = 3.
 
-A fixed-point matrix computes
+A fixed-point matrix (code or P values, W = 20 or 28 bits) computes
 a = C[i][0] v0 + C[i][1] v1 + C[i][2] v2 + 65536 C[i][3]
-exactly and gives floor((a + 32768) / 65536), saturated to the 20-bit range
-[-524288, 524287]. An offset of 65536 therefore adds one code step of 1.0.
+exactly and gives floor((a + 32768) / 65536), saturated to the W-bit signed
+range. An offset of 65536 therefore adds 1.0 on the code's or the P value's
+own scale (65536 codes, or 2^16 / 2^24 of a P value).
 
-An FP16 matrix computes C[i][0] x0 + C[i][1] x1 + C[i][2] x2 + C[i][3]
-exactly, with each coefficient meaning C / 65536, and rounds once to FP16
-(round to nearest even; a finite sum beyond the FP16 range rounds to an
-infinity as round-to-nearest-even does). An exact zero is +0 and subnormals
-are kept. If an input is NaN, an infinite input meets a zero coefficient, or
-two products are opposite infinities, the output is NaN (0x7E00); otherwise an
-infinite product gives that infinity.
+A floating-point matrix (FP32 inputs) computes
+C[i][0] x0 + C[i][1] x1 + C[i][2] x2 + C[i][3] exactly, each coefficient
+meaning C / 65536, and rounds once with round to nearest even: to FP32 for
+RGB to LMS and to FP16 for LMS to RGB and OCSC0. A result of magnitude 65520
+or more becomes an infinity in either format, as an FP16 overflow would, and
+an exact zero is +0. If an input is NaN, an infinite input meets a zero
+coefficient, or two products are opposite infinities, the output is NaN
+(0x7E00 in FP16, 0x7FC00000 in FP32); otherwise an infinite product gives
+that infinity.
 
 Tone map
 ~~~~~~~~
 
-The tone map works on I (channel 1), Ct (channel 2) and Cp (channel 0). Let
-t = min(max(I, 0), 65535). The tone curve, looked up with the code address of
-I (so a negative I reads entry 0 and I >= 65536 the end, without mirroring),
-gives T. The output I is T.
+The tone map works on the P values I (channel 1), Ct (channel 2) and Cp
+(channel 0). Let t = min(max(I, 0), 2^24 - 1). The tone curve, looked up
+with the code address of I (so a negative I reads entry 0 and I >= 2^24 the
+end, without mirroring), gives T. The output I is T.
 
 The ratio R (U1.16) follows ``ToneMapCcFactormode``, with
 Q(a, b) = floor(65536 a / b):
@@ -572,23 +598,24 @@ mode ratio                      when the divisor is 0
 3    65536
 ==== ========================== ===============================================
 
-For a region with weights w0, w1 (U1.8) and threshold h (U0.8) the factor
-is G = floor((w0 R + w1 max(R - 256 h, 0) + 128) / 256) (U3.16). With
-x = t >> 2 (14 bits) and the region bounds ``Tmo_lt_end``, ``Tmo_mt_start``,
-``Tmo_mt_end`` and ``Tmo_ht_start`` (read as 16-bit integers), the factor is
-chosen by the first rule that holds:
+Here T is taken as max(T, 0). For a region with weights w0, w1 (U1.8) and
+threshold h (U0.8) the factor is
+G = floor((w0 R + w1 max(R - 256 h, 0) + 128) / 256), a U3.16 value. With
+x = t >> 10 (14 bits) and the region bounds ``Tmo_lt_end``,
+``Tmo_mt_start``, ``Tmo_mt_end`` and ``Tmo_ht_start`` read as 16-bit
+integers, the factor is chosen by the first rule that holds:
 
 * x <= lt_end: the low-tone factor G_lt;
-* lt_end < x < mt_start: the blend of G_lt and G_mt with
-  d = mt_start - lt_end and a = ((x - lt_end) floor(2^24 / d)) >> 8;
+* x < mt_start: the blend of G_lt and G_mt with d = mt_start - lt_end and
+  a = ((x - lt_end) floor(2^24 / d)) >> 8;
 * x <= mt_end: G_mt;
 * x < ht_start: the blend of G_mt and G_ht with d = ht_start - mt_end and
   a = ((x - mt_end) floor(2^24 / d)) >> 8;
 * otherwise the high-tone factor G_ht.
 
 A blend of Ga and Gb is Ga + floor(((Gb - Ga) a + 32768) / 65536). The
-outputs are Ct' = floor((Ct G + 32768) / 65536) and likewise Cp', both
-saturated to the 20-bit range.
+outputs are Ct' = floor((Ct G + 32768) / 65536) and Cp' likewise, both
+saturated to the 28-bit range.
 
 Blender
 ~~~~~~~
@@ -645,7 +672,7 @@ selects (see "Output color").
 For an n-bit fixed-point component the formatter takes an FP16 value v (NaN
 gives 0), clamps it to [0, 1] and computes code = round(v (2^n - 1)) exactly
 with ``OutGRoundMode``: 0 truncates, 1 rounds half away from zero, 2 rounds
-half to even. A fixed-point value c is clamped to [0, 65535] and gives
+half to even. A code c is clamped to [0, 65535] and gives
 code = round(c (2^n - 1) / 65535) with the same modes; this quotient is never
 a tie for n = 2, 8 or 10, so modes 1 and 2 agree there. Alpha is always FP16
 at the formatter. FP16 outputs store the FP16 values after
@@ -663,21 +690,24 @@ unchanged.
 stage            enable            input    output
 ================ ================= ======== ======================================
 OCSC0            ``OCsc0MatrixEn`` FP16     FP16, matrix ``OCsc0MatCoeff``
-OETF             ``OetfEn``        FP16     fixed, OETF curve (light address)
-OCSC1            ``OCsc1MatrixEn`` fixed    fixed, matrix ``OCsc1MatCoeff``
+OETF             ``OetfEn``        FP16     code, OETF curve
+OCSC1            ``OCsc1MatrixEn`` code     code, matrix ``OCsc1MatCoeff``
 ================ ================= ======== ======================================
 
-The matrices are computed as in "Input color". Before the OETF lookup, a
-finite x of magnitude below T 2^-13, where T is ``OetfNoiseThreshold`` (U3.3 in units
-of 1/1024), becomes +0; T = 0 disables this. The configuration check rejects
+The matrices are computed as in "Input color" (OCSC0 takes its FP16 inputs
+as FP32 values and OCSC1 is a fixed-point matrix on 20-bit codes, 65535
+meaning 1.0). The OETF takes the light address of its FP16 input with
+``OetfFpNorm``, and its result is a code. Before the OETF lookup, a
+finite x of magnitude below T 2^-13, where T is ``OetfNoiseThreshold``
+(U3.3 in units of 1/1024), becomes +0. T = 0 disables this. The configuration check rejects
 (code COLOR_CHAIN) OCSC1 without the OETF, and the FP16 RGBA output format
 with ``OutgSrcSel`` other than OCSC0. The value at the formatter is therefore
-fixed-point when ``OutgSrcSel`` is OETF or OCSC1 with the OETF enabled, and
-FP16 otherwise.
+a code when ``OutgSrcSel`` is OETF or OCSC1 with the OETF enabled, and FP16
+otherwise.
 
 With ``OutGClampEn`` each color component is clamped to
 [``OutGClamp*Min``, ``OutGClamp*Max``] (R, G, B limits for channels 0, 1, 2)
-before the formatter: a fixed-point value against the limits as U0.16 codes,
+before the formatter: a code against the limits as U0.16 codes,
 an FP16 value for the FP16 RGBA format against the limits as FP16 values, and
 an FP16 value for a fixed-point format against F(limit). The result is
 max(min_c, min(max_c, value)) with the limit's own value where it applies;
@@ -686,10 +716,10 @@ NaN passes unchanged and -0 compares equal to +0.
 FP16 special values
 ~~~~~~~~~~~~~~~~~~~
 
-A stage that applies a handling mode changes its FP16 outputs after
+A stage that applies a handling mode changes its FP16 or FP32 outputs after
 recording them: KEEP leaves them, SET_ZERO turns every infinity and NaN into
 +0, CLIP turns -Inf into -65504 (0xFBFF), +Inf into 65504 (0x7BFF) and NaN
-into +0.
+into +0. An FP32 special value is recorded as its FP16 kind.
 
 ============ ===================== ====================== ==========================
 WARN field   recorded on           handling mode          when
