@@ -382,7 +382,7 @@ covers [2^31, 2^32), segment 1 covers [2^17, 2^18) and segment 0 covers
 From k and f, with s = f n_k, the index is i = base_k + (s >> B) and the
 fraction r = s mod 2^B. In direct mode (``EotfVssLutMode`` or
 ``OetfVssLutMode`` 1) the index is instead (m + h) >> 8 for a code address
-and (U + 2^8 h) >> 24 for a light address, where h is 128 when
+and (U + 2^16 h) >> 24 for a light address, where h is 128 when
 ``EotfDirectRound`` or ``OetfDirectRound`` is set and 0 otherwise, and r = 0.
 Let L be the last valid index: valid entries minus one, capped at N, with a
 count of 0 meaning N. The entries used are e0 = entry[min(i, L)] and
@@ -396,7 +396,7 @@ Floors below are of signed values.
 * FP32 result: with E0 and E1 the exact values of e0 and e1 times 2^24
   (integers), V = 2^B E0 + (E1 - E0) r and y = RNE(V / 2^(24 + B)) rounded to
   FP32. A zero result is +0. When e0 or e1 is infinite or NaN, y is e0
-  widened to FP32 (NaN as 0x7FC00000).
+  widened to FP32 exactly (a NaN keeps its sign and payload).
 
 When the address came from a negative value with mirroring, the result is
 negated: -y for P and code results and y with its sign bit flipped for FP32

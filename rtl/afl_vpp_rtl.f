@@ -1,6 +1,7 @@
 // Aflao-VPP RTL sources shared by both builds (synthesis view: no models, checkers or binds)
 rtl/pkg/afl_pkg.sv
 rtl/common/fp16/afl_fp16_pkg.sv
+rtl/common/color/afl_color_pkg.sv
 rtl/geom/afl_src_pkg.sv
 rtl/geom/afl_geom_pkg.sv
 rtl/cache/afl_cache_pkg.sv
@@ -29,6 +30,14 @@ rtl/common/fp16/afl_fp16_from_u16.sv
 rtl/common/fp16/afl_fp16_from_u1p16.sv
 rtl/common/fp16/afl_fp16_to_u1p16.sv
 rtl/common/fp16/afl_u1p16_mul.sv
+rtl/common/fp16/afl_fp16_from_code.sv
+rtl/common/color/afl_mat34_fixed.sv
+rtl/common/color/afl_mat34_float.sv
+rtl/common/color/afl_lut_lane.sv
+rtl/common/color/afl_lut_bank.sv
+rtl/common/color/afl_lut_capture.sv
+rtl/common/color/afl_lut_table.sv
+rtl/common/color/afl_quotient.sv
 rtl/frontend/afl_fe_apb_regs.sv
 rtl/frontend/afl_fe_cfg_check.sv
 rtl/frontend/afl_fe_doorbell.sv
@@ -63,11 +72,11 @@ rtl/resampler/afl_rsmp_hfilt.sv
 rtl/resampler/afl_rsmp_strip.sv
 rtl/resampler/afl_rsmp_vfilt.sv
 rtl/in_color/afl_in_color.sv
+rtl/in_color/afl_in_color_curves.sv
 rtl/in_color/afl_in_color_delay.sv
-rtl/in_color/afl_in_color_lut.sv
-rtl/in_color/afl_in_color_matrix.sv
-rtl/in_color/afl_in_color_to_fp16.sv
+rtl/in_color/afl_in_color_stage.sv
 rtl/in_color/afl_in_color_tone.sv
+rtl/in_color/afl_in_color_tone_setup.sv
 rtl/blender/afl_blender.sv
 rtl/blender/afl_blender_acc.sv
 rtl/blender/afl_blender_drain.sv

@@ -1,10 +1,12 @@
 // Input color pipeline: per-slot color stages ending in FP16 RGBA
 //
-// Every quad passes all stages in order, each stage enabled or bypassed by its
-// slot's settings with the same latency either way, so the pipeline is a
-// fixed-length chain under one clock enable. The enable is the output
-// buffer's ready, which is also the input's ready. Fixed-point codes become
-// FP16 at the end, and FP16 sources pass unchanged.
+// Quads pass every stage in order, each stage enabled or bypassed by the
+// slot's bits with the same latency either way, so the pipeline is one
+// fixed-length chain under one clock enable, the output buffer's ready.
+// Fixed-point codes become FP32 linear light at the EOTF or the domain
+// change, PQ values are 28-bit fixed point, and the result is rounded to
+// FP16 at the end. A quad that needs a slot curve no working set holds waits
+// at the input while the curve is copied.
 module afl_in_color (
     input logic                  clk,
     input logic                  rst_n,
@@ -15,268 +17,642 @@ module afl_in_color (
           afl_status_if.in_color status
 );
   import afl_pkg::*;
-
-  localparam int unsigned Stages = 9;
-
-  // Stage order and enables
-  typedef enum int unsigned {
-    STAGE_YUV_TO_RGB = 0,
-    STAGE_EOTF       = 1,
-    STAGE_RGB_TO_LMS = 2,
-    STAGE_PQ         = 3,
-    STAGE_TO_ICTCP   = 4,
-    STAGE_TONE       = 5,
-    STAGE_TO_LMS     = 6,
-    STAGE_INVERSE_PQ = 7,
-    STAGE_TO_RGB     = 8
-  } stage_e;
+  import afl_color_pkg::*;
 
   typedef struct packed {
-    afl_quad_t         quad;
-    logic [Stages-1:0] enable;
-    logic              fp16_source;
+    afl_quad_t quad;
+    logic      fp16_source;
+    logic      curves;  // holds a working set
+    logic      set;
   } side_t;
 
-  localparam int unsigned SideWidth = $bits(side_t);
+  localparam int unsigned SideW = $bits(side_t);
+  localparam int unsigned Segments = 10;
+  localparam int unsigned SetLead = 6;  // LUT lane clocks from input to RAM address
+
+  typedef enum int unsigned {
+    SEG_YUV      = 0,
+    SEG_EOTF     = 1,
+    SEG_DOMAIN   = 2,
+    SEG_LMS      = 3,
+    SEG_PQ       = 4,
+    SEG_ICTCP    = 5,
+    SEG_TONE     = 6,
+    SEG_LMS_BACK = 7,
+    SEG_LINEAR   = 8,
+    SEG_RGB      = 9
+  } segment_e;
 
   logic advance;
-  logic [Stages:0] stage_valid;
-  side_t [Stages:0] stage_side;
-  afl_pixel_t [Stages:0][PPC-1:0] stage_pixel;
-
-  // Input: the slot's stage enables
-  afl_src_quad_t in_item;
-  afl_pixel_t [PPC-1:0] in_pixel;
-  // Only the stage enables are read here.
+  logic [Segments:0] seg_valid;
+  side_t [Segments:0] seg_side;
+  logic [Segments:0][PPC-1:0][3:0][31:0] seg_value;
+  logic [Segments-1:0][PPC-1:0][3:0][31:0] computed;
+  logic [Segments-1:0] seg_enable;
+  // Only the stages that check warnings or take bypassed values read these.
   /* verilator lint_off UNUSEDSIGNAL */
-  afl_slot_ctrl_t in_ctrl;
+  logic [Segments-1:0] pre_valid;
+  side_t [Segments-1:0] pre_side;
+  logic [Segments-1:0] pre_enable;
+  logic [Segments-1:0][PPC-1:0][3:0][31:0] pre_value;
   /* verilator lint_on UNUSEDSIGNAL */
-  side_t in_side;
 
-  assign quad_in.ready = advance;
-  assign in_item = quad_in.data;
-  assign in_ctrl = cfg.cfg.slot[in_item.quad.slot].ctrl;
+  afl_slot_cfg_t seg_cfg[Segments];
+
+  for (genvar k = 0; k < Segments; k++) begin : g_cfg
+    assign seg_cfg[k] = cfg.cfg.slot[seg_side[k].quad.slot];
+  end
+
+  // -------------------------------------------------------------------------
+  // Input and working-set grant
+  // -------------------------------------------------------------------------
+  logic skid_valid;
+  logic skid_take;
+  afl_src_quad_t skid_item;
+  // Only the stage enables and the format are read at the input.
+  /* verilator lint_off UNUSEDSIGNAL */
+  afl_slot_cfg_t in_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic needs_curve;
+  logic grant;
+  logic grant_set;
+  logic acquire;
+  logic retire;
+  logic retire_set;
+  logic [NUM_SLOTS-1:0] needs;
+
+  afl_skid #(
+      .WIDTH($bits(afl_src_quad_t))
+  ) u_in_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (quad_in.valid),
+      .in_ready (quad_in.ready),
+      .in_data  (quad_in.data),
+      .out_valid(skid_valid),
+      .out_ready(skid_take),
+      .out_data (skid_item)
+  );
+
+  assign in_cfg = cfg.cfg.slot[skid_item.quad.slot];
+  assign needs_curve = in_cfg.ctrl.eotf_en || in_cfg.ctrl.tone_map_en;
+  assign skid_take = advance && (!needs_curve || grant);
+  assign acquire = skid_valid && skid_take && needs_curve;
 
   always_comb begin
-    in_side.quad = in_item.quad;
-    in_side.enable[STAGE_YUV_TO_RGB] = in_ctrl.fmt_mat_en;
-    in_side.enable[STAGE_EOTF] = in_ctrl.eotf_en;
-    in_side.enable[STAGE_RGB_TO_LMS] = in_ctrl.fitp_csc0_en;
-    in_side.enable[STAGE_PQ] = in_ctrl.fitp_lut_en;
-    in_side.enable[STAGE_TO_ICTCP] = in_ctrl.fitp_csc1_en;
-    in_side.enable[STAGE_TONE] = in_ctrl.tone_map_en;
-    in_side.enable[STAGE_TO_LMS] = in_ctrl.bitp_csc0_en;
-    in_side.enable[STAGE_INVERSE_PQ] = in_ctrl.bitp_lut_en;
-    in_side.enable[STAGE_TO_RGB] = in_ctrl.bitp_csc1_en;
-    in_side.fp16_source = cfg.cfg.slot[in_item.quad.slot].fmt.pixel_format == FMT_FP16_RGBA;
-    for (int lane = 0; lane < PPC; lane++) begin
-      in_pixel[lane] = src_pixel_narrow(in_item.pixel[lane], in_side.fp16_source);
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      needs[s] = cfg.cfg.slot[s].ctrl.enable &&
+          (cfg.cfg.slot[s].ctrl.eotf_en || cfg.cfg.slot[s].ctrl.tone_map_en);
     end
   end
 
-  afl_in_color_delay #(
-      .WIDTH  (SideWidth + $bits(afl_pixel_t) * PPC),
-      .LATENCY(1)
-  ) u_input (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (advance),
-      .in_valid (quad_in.valid),
-      .in_data  ({in_side, in_pixel}),
-      .out_valid(stage_valid[0]),
-      .out_data ({stage_side[0], stage_pixel[0]})
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_valid[0] <= 1'b0;
+    end else if (advance) begin
+      seg_valid[0] <= skid_valid && (!needs_curve || grant);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      seg_side[0].quad <= skid_item.quad;
+      seg_side[0].fp16_source <= in_cfg.fmt.pixel_format == FMT_FP16_RGBA;
+      seg_side[0].curves <= needs_curve;
+      seg_side[0].set <= grant_set;
+      for (int lane = 0; lane < PPC; lane++) begin
+        for (int c = 0; c < 4; c++) begin
+          seg_value[0][lane][c] <= 32'($signed(skid_item.pixel[lane][c]));
+          if (in_cfg.fmt.pixel_format == FMT_FP16_RGBA) begin
+            seg_value[0][lane][c] <= {16'd0, skid_item.pixel[lane][c][15:0]};
+          end
+        end
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Curves
+  // -------------------------------------------------------------------------
+  afl_curve_hdr_t [NUM_SLOTS-1:0][2:0] eotf_header;
+  afl_curve_hdr_t [NUM_SLOTS-1:0] tone_header;
+  afl_curve_hdr_t [2:0] fitp_header;
+  afl_curve_hdr_t [2:0] bitp_header;
+  logic [SetLead-1:0] eotf_set_q;
+  logic [SetLead-1:0] tone_set_q;
+  logic [PPC-1:0][2:0][5:0] eotf_even_addr;
+  logic [PPC-1:0][2:0][5:0] eotf_odd_addr;
+  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_even_word;
+  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_odd_word;
+  logic [PPC-1:0][2:0][ENTRY_W-1:0] eotf_end_entry;
+  logic [PPC-1:0][6:0] tone_even_addr;
+  logic [PPC-1:0][6:0] tone_odd_addr;
+  logic [PPC-1:0][3:0][ENTRY_W-1:0] tone_even_word;
+  logic [PPC-1:0][3:0][ENTRY_W-1:0] tone_odd_word;
+  logic [PPC-1:0][ENTRY_W-1:0] tone_end_entry;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      eotf_set_q <= {eotf_set_q[SetLead-2:0], seg_side[SEG_EOTF].set};
+      tone_set_q <= {tone_set_q[SetLead-2:0], seg_side[SEG_TONE].set};
+    end
+  end
+
+  afl_in_color_curves u_curves (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tbl           (tbl),
+      .job_start     (cfg.job_start),
+      .job_active    (cfg.job_active),
+      .needs         (needs),
+      .request       (skid_valid && needs_curve),
+      .request_slot  (skid_item.quad.slot),
+      .grant         (grant),
+      .grant_set     (grant_set),
+      .acquire       (acquire),
+      .retire       (retire),
+      .retire_set   (retire_set),
+      .eotf_header   (eotf_header),
+      .tone_header   (tone_header),
+      .rd_en         (advance),
+      .eotf_set      (eotf_set_q[SetLead-1]),
+      .eotf_even_addr(eotf_even_addr),
+      .eotf_odd_addr (eotf_odd_addr),
+      .eotf_even_word(eotf_even_word),
+      .eotf_odd_word (eotf_odd_word),
+      .eotf_end_entry(eotf_end_entry),
+      .tone_set      (tone_set_q[SetLead-1]),
+      .tone_even_addr(tone_even_addr),
+      .tone_odd_addr (tone_odd_addr),
+      .tone_even_word(tone_even_word),
+      .tone_odd_word (tone_odd_word),
+      .tone_end_entry(tone_end_entry)
   );
 
-  // Forward path
-  afl_in_color_matrix #(
-      .SIDE_W(SideWidth)
-  ) u_yuv_to_rgb (
+  // A quad gives its set back once it has left the tone map, the last reader.
+  assign retire = advance && seg_valid[SEG_TONE+1] && seg_side[SEG_TONE+1].curves;
+  assign retire_set = seg_side[SEG_TONE+1].set;
+
+  // Job curves
+  logic [PPC-1:0][2:0][5:0] fitp_even_addr;
+  logic [PPC-1:0][2:0][5:0] fitp_odd_addr;
+  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] fitp_even_word;
+  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] fitp_odd_word;
+  logic [PPC-1:0][2:0][ENTRY_W-1:0] fitp_end_entry;
+  logic [PPC-1:0][2:0][5:0] bitp_even_addr;
+  logic [PPC-1:0][2:0][5:0] bitp_odd_addr;
+  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] bitp_even_word;
+  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] bitp_odd_word;
+  logic [PPC-1:0][2:0][ENTRY_W-1:0] bitp_end_entry;
+
+  afl_lut_table #(
+      .TABLE    (TABLE_FITP),
+      .LANES    (PPC),
+      .INTERVALS(512)
+  ) u_fitp_table (
       .clk      (clk),
       .rst_n    (rst_n),
-      .en       (advance),
-      .enable   (stage_side[STAGE_YUV_TO_RGB].enable[STAGE_YUV_TO_RGB]),
-      .matrix   (cfg.cfg.slot[stage_side[STAGE_YUV_TO_RGB].quad.slot].fmt_mat),
-      .in_valid (stage_valid[STAGE_YUV_TO_RGB]),
-      .in_side  (stage_side[STAGE_YUV_TO_RGB]),
-      .in_pixel (stage_pixel[STAGE_YUV_TO_RGB]),
-      .out_valid(stage_valid[STAGE_YUV_TO_RGB+1]),
-      .out_side (stage_side[STAGE_YUV_TO_RGB+1]),
-      .out_pixel(stage_pixel[STAGE_YUV_TO_RGB+1])
+      .tbl      (tbl),
+      .header   (fitp_header),
+      .rd_en    (advance),
+      .even_addr(fitp_even_addr),
+      .odd_addr (fitp_odd_addr),
+      .even_word(fitp_even_word),
+      .odd_word (fitp_odd_word),
+      .end_entry(fitp_end_entry)
   );
 
-  afl_in_color_lut #(
-      .SIDE_W(SideWidth)
-  ) u_eotf (
+  afl_lut_table #(
+      .TABLE    (TABLE_BITP),
+      .LANES    (PPC),
+      .INTERVALS(512)
+  ) u_bitp_table (
       .clk      (clk),
       .rst_n    (rst_n),
-      .en       (advance),
-      .enable   (stage_side[STAGE_EOTF].enable[STAGE_EOTF]),
-      .table_id (TABLE_EOTF),
-      .in_valid (stage_valid[STAGE_EOTF]),
-      .in_side  (stage_side[STAGE_EOTF]),
-      .in_pixel (stage_pixel[STAGE_EOTF]),
-      .out_valid(stage_valid[STAGE_EOTF+1]),
-      .out_side (stage_side[STAGE_EOTF+1]),
-      .out_pixel(stage_pixel[STAGE_EOTF+1])
+      .tbl      (tbl),
+      .header   (bitp_header),
+      .rd_en    (advance),
+      .even_addr(bitp_even_addr),
+      .odd_addr (bitp_odd_addr),
+      .even_word(bitp_even_word),
+      .odd_word (bitp_odd_word),
+      .end_entry(bitp_end_entry)
   );
 
-  afl_in_color_matrix #(
-      .SIDE_W(SideWidth)
-  ) u_rgb_to_lms (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (advance),
-      .enable   (stage_side[STAGE_RGB_TO_LMS].enable[STAGE_RGB_TO_LMS]),
-      .matrix   (cfg.cfg.slot[stage_side[STAGE_RGB_TO_LMS].quad.slot].fitp_csc0),
-      .in_valid (stage_valid[STAGE_RGB_TO_LMS]),
-      .in_side  (stage_side[STAGE_RGB_TO_LMS]),
-      .in_pixel (stage_pixel[STAGE_RGB_TO_LMS]),
-      .out_valid(stage_valid[STAGE_RGB_TO_LMS+1]),
-      .out_side (stage_side[STAGE_RGB_TO_LMS+1]),
-      .out_pixel(stage_pixel[STAGE_RGB_TO_LMS+1])
-  );
+  // Tone-map gaps of every slot
+  afl_tm_cfg_t [NUM_SLOTS-1:0] slot_tone;
+  logic [NUM_SLOTS-1:0][1:0][24:0] gap_inverse;
 
-  afl_in_color_lut #(
-      .SIDE_W(SideWidth)
-  ) u_pq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (advance),
-      .enable   (stage_side[STAGE_PQ].enable[STAGE_PQ]),
-      .table_id (TABLE_FITP),
-      .in_valid (stage_valid[STAGE_PQ]),
-      .in_side  (stage_side[STAGE_PQ]),
-      .in_pixel (stage_pixel[STAGE_PQ]),
-      .out_valid(stage_valid[STAGE_PQ+1]),
-      .out_side (stage_side[STAGE_PQ+1]),
-      .out_pixel(stage_pixel[STAGE_PQ+1])
-  );
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_tone[s] = cfg.cfg.slot[s].tm;
+    end
+  end
 
-  afl_in_color_matrix #(
-      .SIDE_W(SideWidth)
-  ) u_to_ictcp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (advance),
-      .enable   (stage_side[STAGE_TO_ICTCP].enable[STAGE_TO_ICTCP]),
-      .matrix   (cfg.cfg.slot[stage_side[STAGE_TO_ICTCP].quad.slot].fitp_csc1),
-      .in_valid (stage_valid[STAGE_TO_ICTCP]),
-      .in_side  (stage_side[STAGE_TO_ICTCP]),
-      .in_pixel (stage_pixel[STAGE_TO_ICTCP]),
-      .out_valid(stage_valid[STAGE_TO_ICTCP+1]),
-      .out_side (stage_side[STAGE_TO_ICTCP+1]),
-      .out_pixel(stage_pixel[STAGE_TO_ICTCP+1])
-  );
-
-  afl_in_color_tone #(
-      .SIDE_W(SideWidth)
-  ) u_tone (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (advance),
-      .enable   (stage_side[STAGE_TONE].enable[STAGE_TONE]),
-      .tone     (cfg.cfg.slot[stage_side[STAGE_TONE].quad.slot].tm),
-      .in_valid (stage_valid[STAGE_TONE]),
-      .in_side  (stage_side[STAGE_TONE]),
-      .in_pixel (stage_pixel[STAGE_TONE]),
-      .out_valid(stage_valid[STAGE_TONE+1]),
-      .out_side (stage_side[STAGE_TONE+1]),
-      .out_pixel(stage_pixel[STAGE_TONE+1])
-  );
-
-  // Inverse path
-  afl_in_color_matrix #(
-      .SIDE_W(SideWidth)
-  ) u_to_lms (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (advance),
-      .enable   (stage_side[STAGE_TO_LMS].enable[STAGE_TO_LMS]),
-      .matrix   (cfg.cfg.slot[stage_side[STAGE_TO_LMS].quad.slot].bitp_csc0),
-      .in_valid (stage_valid[STAGE_TO_LMS]),
-      .in_side  (stage_side[STAGE_TO_LMS]),
-      .in_pixel (stage_pixel[STAGE_TO_LMS]),
-      .out_valid(stage_valid[STAGE_TO_LMS+1]),
-      .out_side (stage_side[STAGE_TO_LMS+1]),
-      .out_pixel(stage_pixel[STAGE_TO_LMS+1])
-  );
-
-  afl_in_color_lut #(
-      .SIDE_W(SideWidth)
-  ) u_inverse_pq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (advance),
-      .enable   (stage_side[STAGE_INVERSE_PQ].enable[STAGE_INVERSE_PQ]),
-      .table_id (TABLE_BITP),
-      .in_valid (stage_valid[STAGE_INVERSE_PQ]),
-      .in_side  (stage_side[STAGE_INVERSE_PQ]),
-      .in_pixel (stage_pixel[STAGE_INVERSE_PQ]),
-      .out_valid(stage_valid[STAGE_INVERSE_PQ+1]),
-      .out_side (stage_side[STAGE_INVERSE_PQ+1]),
-      .out_pixel(stage_pixel[STAGE_INVERSE_PQ+1])
-  );
-
-  afl_in_color_matrix #(
-      .SIDE_W(SideWidth)
-  ) u_to_rgb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (advance),
-      .enable   (stage_side[STAGE_TO_RGB].enable[STAGE_TO_RGB]),
-      .matrix   (cfg.cfg.slot[stage_side[STAGE_TO_RGB].quad.slot].bitp_csc1),
-      .in_valid (stage_valid[STAGE_TO_RGB]),
-      .in_side  (stage_side[STAGE_TO_RGB]),
-      .in_pixel (stage_pixel[STAGE_TO_RGB]),
-      .out_valid(stage_valid[STAGE_TO_RGB+1]),
-      .out_side (stage_side[STAGE_TO_RGB+1]),
-      .out_pixel(stage_pixel[STAGE_TO_RGB+1])
-  );
-
-  // FP16 conversion
-  logic out_valid;
-  // Only the record is left at the output.
-  /* verilator lint_off UNUSEDSIGNAL */
-  side_t out_side;
-  /* verilator lint_on UNUSEDSIGNAL */
-  afl_pixel_t [PPC-1:0] out_pixel;
-
-  afl_in_color_to_fp16 #(
-      .SIDE_W(SideWidth)
-  ) u_to_fp16 (
+  afl_in_color_tone_setup u_tone_setup (
       .clk        (clk),
       .rst_n      (rst_n),
-      .en         (advance),
-      .fp16_source(stage_side[Stages].fp16_source),
-      .in_valid   (stage_valid[Stages]),
-      .in_side    (stage_side[Stages]),
-      .in_pixel   (stage_pixel[Stages]),
-      .out_valid  (out_valid),
-      .out_side   (out_side),
-      .out_pixel  (out_pixel)
+      .start      (cfg.job_start),
+      .tone       (slot_tone),
+      .gap_inverse(gap_inverse)
   );
 
+  // -------------------------------------------------------------------------
+  // Stage enables
+  // -------------------------------------------------------------------------
+  assign seg_enable[SEG_YUV] = seg_cfg[SEG_YUV].ctrl.fmt_mat_en;
+  assign seg_enable[SEG_EOTF] = seg_cfg[SEG_EOTF].ctrl.eotf_en;
+  assign seg_enable[SEG_DOMAIN] = 1'b1;
+  assign seg_enable[SEG_LMS] = seg_cfg[SEG_LMS].ctrl.fitp_csc0_en;
+  assign seg_enable[SEG_PQ] = seg_cfg[SEG_PQ].ctrl.fitp_lut_en;
+  assign seg_enable[SEG_ICTCP] = seg_cfg[SEG_ICTCP].ctrl.fitp_csc1_en;
+  assign seg_enable[SEG_TONE] = seg_cfg[SEG_TONE].ctrl.tone_map_en;
+  assign seg_enable[SEG_LMS_BACK] = seg_cfg[SEG_LMS_BACK].ctrl.bitp_csc0_en;
+  assign seg_enable[SEG_LINEAR] = seg_cfg[SEG_LINEAR].ctrl.bitp_lut_en;
+  // The last stage always rounds to FP16, so its own matrix does the bypass.
+  assign seg_enable[SEG_RGB] = 1'b1;
+
+  // -------------------------------------------------------------------------
+  // Arithmetic
+  // -------------------------------------------------------------------------
+  localparam int unsigned LatYuv = MAT_FIXED_LATENCY;
+  localparam int unsigned LatEotf = LUT_LATENCY;
+  localparam int unsigned LatDomain = 2;
+  localparam int unsigned LatLms = MAT_FLOAT_LATENCY;
+  localparam int unsigned LatPq = LUT_LATENCY;
+  localparam int unsigned LatIctcp = MAT_FIXED_LATENCY;
+  localparam int unsigned LatTone = TONE_LATENCY;
+  localparam int unsigned LatLmsBack = MAT_FIXED_LATENCY;
+  localparam int unsigned LatLinear = LUT_LATENCY;
+  localparam int unsigned LatRgb = MAT_FLOAT_LATENCY;
+  localparam int unsigned Latency[Segments] = '{
+      LatYuv,
+      LatEotf,
+      LatDomain,
+      LatLms,
+      LatPq,
+      LatIctcp,
+      LatTone,
+      LatLmsBack,
+      LatLinear,
+      LatRgb
+  };
+
+  // LUT settings of the items entering the LUT stages
+  afl_lut_set_t eotf_set;
+  afl_lut_set_t fitp_set;
+  afl_lut_set_t bitp_set;
+
+  always_comb begin
+    eotf_set = '0;
+    eotf_set.mirror = seg_cfg[SEG_EOTF].eotf.mirror;
+    eotf_set.interp = seg_cfg[SEG_EOTF].eotf.interp;
+    eotf_set.direct = seg_cfg[SEG_EOTF].eotf.lut_mode == 2'd1;
+    eotf_set.direct_round = seg_cfg[SEG_EOTF].eotf.direct_round;
+    eotf_set.last = last_index({1'b0, seg_cfg[SEG_EOTF].eotf.valid_entries}, 11'd512);
+    fitp_set = '0;
+    fitp_set.mirror = seg_cfg[SEG_PQ].fitp.mirror;
+    fitp_set.interp = seg_cfg[SEG_PQ].fitp.interp;
+    fitp_set.last = 11'd512;
+    fitp_set.norm = seg_cfg[SEG_PQ].fitp_fp_norm;
+    bitp_set = '0;
+    bitp_set.mirror = seg_cfg[SEG_LINEAR].bitp.mirror;
+    bitp_set.interp = seg_cfg[SEG_LINEAR].bitp.interp;
+    bitp_set.last = 11'd512;
+  end
+
+  // Slot settings of the items leaving the arithmetic
+  logic [1:0] pre_mode[Segments];
+  logic seg_cfg_domain_eotf;
+  logic pre_rgb_en;
+
+  for (genvar k = 0; k < Segments; k++) begin : g_pre_cfg
+    assign pre_mode[k] = cfg.cfg.slot[pre_side[k].quad.slot].ctrl.fp16_mode;
+  end
+  assign seg_cfg_domain_eotf = cfg.cfg.slot[pre_side[SEG_DOMAIN].quad.slot].ctrl.eotf_en;
+  assign pre_rgb_en = cfg.cfg.slot[pre_side[SEG_RGB].quad.slot].ctrl.bitp_csc1_en;
+
+  logic [PPC-1:0][2:0][31:0] lms_raw;
+  logic [PPC-1:0][2:0][31:0] rgb_raw;
+
+  for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
+    logic [2:0][CODE_W-1:0] yuv_in;
+    logic [2:0][CODE_W-1:0] yuv_out;
+    logic [2:0][P_W-1:0] ictcp_in;
+    logic [2:0][P_W-1:0] ictcp_out;
+    logic [2:0][P_W-1:0] tone_in;
+    logic [2:0][P_W-1:0] tone_out;
+    logic [2:0][P_W-1:0] back_in;
+    logic [2:0][P_W-1:0] back_out;
+    logic [2:0][31:0] lms_in;
+    logic [2:0][31:0] rgb_in;
+    logic [3:0][15:0] domain_fp16;
+
+    for (genvar c = 0; c < 3; c++) begin : g_channel
+      assign yuv_in[c] = seg_value[SEG_YUV][lane][c][CODE_W-1:0];
+      assign computed[SEG_YUV][lane][c] = 32'($signed(yuv_out[c]));
+      assign ictcp_in[c] = seg_value[SEG_ICTCP][lane][c][P_W-1:0];
+      assign computed[SEG_ICTCP][lane][c] = 32'($signed(ictcp_out[c]));
+      assign tone_in[c] = seg_value[SEG_TONE][lane][c][P_W-1:0];
+      assign computed[SEG_TONE][lane][c] = 32'($signed(tone_out[c]));
+      assign back_in[c] = seg_value[SEG_LMS_BACK][lane][c][P_W-1:0];
+      assign computed[SEG_LMS_BACK][lane][c] = 32'($signed(back_out[c]));
+      assign lms_in[c] = seg_value[SEG_LMS][lane][c];
+      assign rgb_in[c] = seg_value[SEG_RGB][lane][c];
+
+      // EOTF
+      afl_lut_lane #(
+          .ADDR     (LUT_ADDR_CODE16),
+          .RESULT   (LUT_RESULT_FP32),
+          .INTERVALS(512)
+      ) u_eotf (
+          .clk      (clk),
+          .en       (advance),
+          .in_value (seg_value[SEG_EOTF][lane][c]),
+          .set      (eotf_set),
+          .header   (eotf_header[seg_side[SEG_EOTF].quad.slot][c]),
+          .even_addr(eotf_even_addr[lane][c]),
+          .odd_addr (eotf_odd_addr[lane][c]),
+          .even_word(eotf_even_word[lane][c]),
+          .odd_word (eotf_odd_word[lane][c]),
+          .end_entry(eotf_end_entry[lane][c]),
+          .out_value(computed[SEG_EOTF][lane][c])
+      );
+
+      // PQ
+      afl_lut_lane #(
+          .ADDR     (LUT_ADDR_LIGHT),
+          .RESULT   (LUT_RESULT_P),
+          .INTERVALS(512)
+      ) u_pq (
+          .clk      (clk),
+          .en       (advance),
+          .in_value (seg_value[SEG_PQ][lane][c]),
+          .set      (fitp_set),
+          .header   (fitp_header[c]),
+          .even_addr(fitp_even_addr[lane][c]),
+          .odd_addr (fitp_odd_addr[lane][c]),
+          .even_word(fitp_even_word[lane][c]),
+          .odd_word (fitp_odd_word[lane][c]),
+          .end_entry(fitp_end_entry[lane][c]),
+          .out_value(computed[SEG_PQ][lane][c])
+      );
+
+      // Inverse PQ
+      afl_lut_lane #(
+          .ADDR     (LUT_ADDR_CODE24),
+          .RESULT   (LUT_RESULT_FP32),
+          .INTERVALS(512)
+      ) u_inverse_pq (
+          .clk      (clk),
+          .en       (advance),
+          .in_value (seg_value[SEG_LINEAR][lane][c]),
+          .set      (bitp_set),
+          .header   (bitp_header[c]),
+          .even_addr(bitp_even_addr[lane][c]),
+          .odd_addr (bitp_odd_addr[lane][c]),
+          .even_word(bitp_even_word[lane][c]),
+          .odd_word (bitp_odd_word[lane][c]),
+          .end_entry(bitp_end_entry[lane][c]),
+          .out_value(computed[SEG_LINEAR][lane][c])
+      );
+    end
+
+    // YUV to RGB
+    afl_mat34_fixed #(
+        .W(CODE_W)
+    ) u_yuv (
+        .clk      (clk),
+        .en       (advance),
+        .enable   (1'b1),
+        .matrix   (seg_cfg[SEG_YUV].fmt_mat),
+        .in_value (yuv_in),
+        .out_value(yuv_out)
+    );
+    assign computed[SEG_YUV][lane][3] = '0;
+    assign computed[SEG_EOTF][lane][3] = '0;
+
+    // Domain change: codes to FP16, held as FP32
+    for (genvar c = 0; c < 4; c++) begin : g_domain
+      afl_fp16_from_code u_convert (
+          .clk  (clk),
+          .en   (advance),
+          .code (seg_value[SEG_DOMAIN][lane][c][CODE_W-1:0]),
+          .value(domain_fp16[c])
+      );
+    end
+
+    always_comb begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      side_t side;
+      /* verilator lint_on UNUSEDSIGNAL */
+      side = pre_side[SEG_DOMAIN];
+      for (int c = 0; c < 3; c++) begin
+        if (side.fp16_source) begin
+          computed[SEG_DOMAIN][lane][c] = fp16_to_fp32(pre_value[SEG_DOMAIN][lane][c][15:0]);
+        end else if (seg_cfg_domain_eotf) begin
+          computed[SEG_DOMAIN][lane][c] = pre_value[SEG_DOMAIN][lane][c];
+        end else begin
+          computed[SEG_DOMAIN][lane][c] = fp16_to_fp32(domain_fp16[c]);
+        end
+      end
+      computed[SEG_DOMAIN][lane][3] = side.fp16_source ?
+          {16'd0, pre_value[SEG_DOMAIN][lane][3][15:0]} : {16'd0, domain_fp16[3]};
+    end
+
+    // RGB to LMS
+    afl_mat34_float #(
+        .OUT_FP16(1'b0)
+    ) u_lms (
+        .clk      (clk),
+        .en       (advance),
+        .enable   (1'b1),
+        .matrix   (seg_cfg[SEG_LMS].fitp_csc0),
+        .in_value (lms_in),
+        .out_value(lms_raw[lane])
+    );
+
+    for (genvar c = 0; c < 3; c++) begin : g_lms_handle
+      assign computed[SEG_LMS][lane][c] = fp32_handle(lms_raw[lane][c], pre_mode[SEG_LMS]);
+    end
+    assign computed[SEG_LMS][lane][3] = '0;
+    assign computed[SEG_PQ][lane][3] = '0;
+
+    // L'M'S' to ICtCp
+    afl_mat34_fixed #(
+        .W(P_W)
+    ) u_ictcp (
+        .clk      (clk),
+        .en       (advance),
+        .enable   (1'b1),
+        .matrix   (seg_cfg[SEG_ICTCP].fitp_csc1),
+        .in_value (ictcp_in),
+        .out_value(ictcp_out)
+    );
+    assign computed[SEG_ICTCP][lane][3] = '0;
+
+    // Tone map
+    afl_in_color_tone u_tone (
+        .clk        (clk),
+        .en         (advance),
+        .enable     (1'b1),
+        .tone       (seg_cfg[SEG_TONE].tm),
+        .gap_inverse(gap_inverse[seg_side[SEG_TONE].quad.slot]),
+        .header     (tone_header[seg_side[SEG_TONE].quad.slot]),
+        .in_value   (tone_in),
+        .even_addr  (tone_even_addr[lane]),
+        .odd_addr   (tone_odd_addr[lane]),
+        .even_word  (tone_even_word[lane]),
+        .odd_word   (tone_odd_word[lane]),
+        .end_entry  (tone_end_entry[lane]),
+        .out_value  (tone_out)
+    );
+    assign computed[SEG_TONE][lane][3] = '0;
+
+    // ICtCp to L'M'S'
+    afl_mat34_fixed #(
+        .W(P_W)
+    ) u_back (
+        .clk      (clk),
+        .en       (advance),
+        .enable   (1'b1),
+        .matrix   (seg_cfg[SEG_LMS_BACK].bitp_csc0),
+        .in_value (back_in),
+        .out_value(back_out)
+    );
+    assign computed[SEG_LMS_BACK][lane][3] = '0;
+    assign computed[SEG_LINEAR][lane][3] = '0;
+
+    // LMS to RGB, and FP16 rounding of everything else
+    afl_mat34_float #(
+        .OUT_FP16(1'b1)
+    ) u_rgb (
+        .clk      (clk),
+        .en       (advance),
+        .enable   (seg_cfg[SEG_RGB].ctrl.bitp_csc1_en),
+        .matrix   (seg_cfg[SEG_RGB].bitp_csc1),
+        .in_value (rgb_in),
+        .out_value(rgb_raw[lane])
+    );
+
+    for (genvar c = 0; c < 3; c++) begin : g_rgb_handle
+      assign computed[SEG_RGB][lane][c] = pre_rgb_en ?
+          {16'd0, fp16_handle(rgb_raw[lane][c][15:0], pre_mode[SEG_RGB])} :
+          {16'd0, rgb_raw[lane][c][15:0]};
+    end
+    assign computed[SEG_RGB][lane][3] = '0;
+  end
+
+  // Stage shells
+  for (genvar k = 0; k < Segments; k++) begin : g_segment
+    afl_in_color_stage #(
+        .SIDE_W (SideW),
+        .LATENCY(Latency[k]),
+        .ALPHA  (k == SEG_DOMAIN)
+    ) u_stage (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .en        (advance),
+        .in_valid  (seg_valid[k]),
+        .in_side   (seg_side[k]),
+        .in_value  (seg_value[k]),
+        .in_enable (seg_enable[k]),
+        .computed  (computed[k]),
+        .pre_valid (pre_valid[k]),
+        .pre_side  (pre_side[k]),
+        .pre_enable(pre_enable[k]),
+        .pre_value (pre_value[k]),
+        .out_valid (seg_valid[k+1]),
+        .out_side  (seg_side[k+1]),
+        .out_value (seg_value[k+1])
+    );
+  end
+
+  // -------------------------------------------------------------------------
+  // FP16 warnings of the enabled matrices, lanes that carry pixels
+  // -------------------------------------------------------------------------
+  afl_fp16_warn_t lms_warn;
+  afl_fp16_warn_t rgb_warn;
+  afl_fp16_warn_t lms_warn_q;
+  afl_fp16_warn_t rgb_warn_q;
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    side_t lms_side;
+    side_t rgb_side;
+    /* verilator lint_on UNUSEDSIGNAL */
+    lms_side = pre_side[SEG_LMS];
+    rgb_side = pre_side[SEG_RGB];
+    lms_warn = '0;
+    rgb_warn = '0;
+    for (int lane = 0; lane < PPC; lane++) begin
+      for (int c = 0; c < 3; c++) begin
+        logic [31:0] lms_value;
+        logic [15:0] rgb_value;
+        lms_value = lms_raw[lane][c];
+        rgb_value = rgb_raw[lane][c][15:0];
+        if (pre_valid[SEG_LMS] && pre_enable[SEG_LMS] && lms_side.quad.lanes[lane] &&
+            !lms_side.quad.fill[lane] && lms_value[30:23] == '1) begin
+          if (lms_value[22:0] != '0) begin
+            lms_warn.nan = 1'b1;
+          end else if (lms_value[31]) begin
+            lms_warn.neg_inf = 1'b1;
+          end else begin
+            lms_warn.pos_inf = 1'b1;
+          end
+        end
+        if (pre_valid[SEG_RGB] && pre_rgb_en && rgb_side.quad.lanes[lane] &&
+            !rgb_side.quad.fill[lane] && rgb_value[14:10] == '1) begin
+          if (rgb_value[9:0] != '0) begin
+            rgb_warn.nan = 1'b1;
+          end else if (rgb_value[15]) begin
+            rgb_warn.neg_inf = 1'b1;
+          end else begin
+            rgb_warn.pos_inf = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lms_warn_q <= '0;
+      rgb_warn_q <= '0;
+    end else begin
+      lms_warn_q <= advance ? lms_warn : '0;
+      rgb_warn_q <= advance ? rgb_warn : '0;
+    end
+  end
+
+  assign status.warn_fitp_csc0 = lms_warn_q;
+  assign status.warn_bitp_csc1 = rgb_warn_q;
+
+  // -------------------------------------------------------------------------
   // Output
+  // -------------------------------------------------------------------------
   afl_quad_pix_t out_item;
 
-  assign out_item.pixel = out_pixel;
-  assign out_item.quad  = out_side.quad;
+  always_comb begin
+    out_item.quad = seg_side[Segments].quad;
+    for (int lane = 0; lane < PPC; lane++) begin
+      for (int c = 0; c < 4; c++) begin
+        out_item.pixel[lane][c] = seg_value[Segments][lane][c][15:0];
+      end
+    end
+  end
 
   afl_skid #(
       .WIDTH($bits(afl_quad_pix_t))
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_valid),
+      .in_valid (seg_valid[Segments]),
       .in_ready (advance),
       .in_data  (out_item),
       .out_valid(quad_out.valid),
       .out_ready(quad_out.ready),
       .out_data (quad_out.data)
   );
-
-  // The color-space stages report no warning while they are bypassed.
-  assign status.warn_fitp_csc0 = '0;
-  assign status.warn_bitp_csc1 = '0;
 
 endmodule

@@ -1,40 +1,333 @@
-// Tone-map stage on I with Ct and Cp color correction
-module afl_in_color_tone #(
-    parameter int unsigned SIDE_W = 8
-) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    en,
-    // The tone curve and color correction is not built yet, so every item takes the
-    // bypass path through the stage's final number of registers.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                    enable,
-    input  afl_pkg::afl_tm_cfg_t                    tone,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                    in_valid,
-    input  logic                 [      SIDE_W-1:0] in_side,
-    input  afl_pkg::afl_pixel_t  [afl_pkg::PPC-1:0] in_pixel,
-    output logic                                    out_valid,
-    output logic                 [      SIDE_W-1:0] out_side,
-    output afl_pkg::afl_pixel_t  [afl_pkg::PPC-1:0] out_pixel
-);
+// Tone map of one pixel: I through the slot's tone curve, and Ct and Cp scaled
+// by a color-correction factor. The factor comes from the ratio of the mapped
+// and original I, weighted per tone region and blended across the gaps
+// between regions. All of it runs at a fixed latency, TONE_LATENCY, whether
+// the stage is enabled or not.
+module afl_in_color_tone
   import afl_pkg::*;
+  import afl_color_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              en,
+    input  logic                              enable,
+    // The reserved fields are not read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  afl_tm_cfg_t                       tone,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [1:0][24:0]        gap_inverse,  // floor(2^24 / d) of the two gaps
+    input  afl_curve_hdr_t                    header,
+    input  logic           [2:0][P_W-1:0]     in_value,
+    // Tone curve copy
+    output logic           [6:0]              even_addr,
+    output logic           [6:0]              odd_addr,
+    input  logic           [3:0][ENTRY_W-1:0] even_word,
+    input  logic           [3:0][ENTRY_W-1:0] odd_word,
+    input  logic           [ENTRY_W-1:0]      end_entry,
+    output logic           [2:0][P_W-1:0]     out_value
+);
 
-  localparam int unsigned Latency = 12;
-  localparam int unsigned PixelWidth = $bits(afl_pixel_t) * PPC;
+  localparam int unsigned QuotientLatency = 19;
+  localparam int unsigned FactorStart = LUT_LATENCY + 1 + QuotientLatency;
+  localparam int unsigned Latency = FactorStart + 7;
+  localparam int unsigned MappedDelay = Latency - 2 - LUT_LATENCY;
 
-  // Bypass
-  afl_in_color_delay #(
-      .WIDTH  (SIDE_W + PixelWidth),
-      .LATENCY(Latency)
-  ) u_bypass (
+  if (Latency != TONE_LATENCY) begin : g_latency_check
+    $error("tone map latency differs from TONE_LATENCY");
+  end
+  localparam logic [23:0] TopValue = 24'hFF_FFFF;
+  localparam logic [16:0] RatioOne = 17'h1_0000;
+  localparam logic [16:0] RatioMax = 17'h1_FFFF;
+
+  typedef enum logic [2:0] {
+    PICK_LOW,
+    PICK_LOW_MID,
+    PICK_MID,
+    PICK_MID_HIGH,
+    PICK_HIGH
+  } pick_e;
+
+  typedef struct packed {
+    logic                  enable;
+    logic [2:0][P_W-1:0]   value;
+    logic [1:0]            mode;
+    afl_tm_region_t [2:0]  region;  // low, mid, high
+    pick_e                 pick;
+    logic [15:0]           blend;
+  } item_t;
+
+  // Tone curve
+  afl_lut_set_t curve_set;
+  // The curve gives 0 to 2^24, so only the sign and the low bits are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] mapped;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    curve_set = '0;
+    curve_set.interp = tone.interp;
+    curve_set.last = last_index(tone.valid_entries, 11'd1024);
+  end
+
+  afl_lut_lane #(
+      .ADDR     (LUT_ADDR_CODE24),
+      .RESULT   (LUT_RESULT_P),
+      .INTERVALS(1024)
+  ) u_curve (
       .clk      (clk),
-      .rst_n    (rst_n),
       .en       (en),
-      .in_valid (in_valid),
-      .in_data  ({in_side, in_pixel}),
-      .out_valid(out_valid),
-      .out_data ({out_side, out_pixel})
+      .in_value (32'($signed(in_value[1]))),
+      .set      (curve_set),
+      .header   (header),
+      .even_addr(even_addr),
+      .odd_addr (odd_addr),
+      .even_word(even_word),
+      .odd_word (odd_word),
+      .end_entry(end_entry),
+      .out_value(mapped)
   );
+
+  // Stage 1: clamp I, choose the region and the blend weight
+  item_t item_q[Latency-1];
+  logic [23:0] clamped_q[FactorStart];
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      logic [P_W-1:0] intensity;
+      logic [13:0] x;
+      logic [23:0] clamped;
+      logic [16:0] low_gap;
+      logic [16:0] high_gap;
+      logic [41:0] low_product;
+      logic [41:0] high_product;
+      intensity = in_value[1];
+      clamped = intensity[P_W-1] ? '0 : intensity[P_W-2:24] != '0 ? TopValue : intensity[23:0];
+      x = clamped[23:10];
+      low_gap = 17'(x) - 17'(tone.lt_end);
+      high_gap = 17'(x) - 17'(tone.mt_end);
+      low_product = 42'(low_gap) * 42'(gap_inverse[0]);
+      high_product = 42'(high_gap) * 42'(gap_inverse[1]);
+      item_q[0].enable <= enable;
+      item_q[0].value <= in_value;
+      item_q[0].mode <= tone.cc_mode;
+      item_q[0].region <= {tone.ht, tone.mt, tone.lt};
+      if (16'(x) <= tone.lt_end) begin
+        item_q[0].pick <= PICK_LOW;
+      end else if (16'(x) < tone.mt_start) begin
+        item_q[0].pick <= PICK_LOW_MID;
+      end else if (16'(x) <= tone.mt_end) begin
+        item_q[0].pick <= PICK_MID;
+      end else if (16'(x) < tone.ht_start) begin
+        item_q[0].pick <= PICK_MID_HIGH;
+      end else begin
+        item_q[0].pick <= PICK_HIGH;
+      end
+      item_q[0].blend <= 16'((16'(x) < tone.mt_start ? low_product : high_product) >> 8);
+      clamped_q[0] <= clamped;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int s = 1; s < Latency - 1; s++) begin
+        item_q[s] <= item_q[s-1];
+      end
+      for (int s = 1; s < FactorStart; s++) begin
+        clamped_q[s] <= clamped_q[s-1];
+      end
+    end
+  end
+
+  // Stage LUT_LATENCY + 1: ratio operands
+  localparam int unsigned RatioStage = LUT_LATENCY;
+  logic [23:0] mapped_value;
+  logic [23:0] original;
+  logic [23:0] numerator_q;
+  logic [23:0] denominator_q;
+  logic [16:0] fixed_ratio_q;
+  logic fixed_q;
+
+  assign mapped_value = mapped[31] ? '0 : mapped[23:0];
+  assign original = clamped_q[RatioStage-1];
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      logic [23:0] larger;
+      logic [23:0] smaller;
+      larger = mapped_value > original ? mapped_value : original;
+      smaller = mapped_value > original ? original : mapped_value;
+      fixed_q <= 1'b0;
+      fixed_ratio_q <= RatioOne;
+      numerator_q <= mapped_value;
+      denominator_q <= larger;
+      case (item_q[RatioStage-1].mode)
+        2'd0: begin
+          numerator_q <= smaller;
+          fixed_q <= larger == '0;
+        end
+        2'd1: fixed_q <= larger == '0;
+        2'd2: begin
+          denominator_q <= original;
+          fixed_q <= original == '0;
+          fixed_ratio_q <= mapped_value == '0 ? RatioOne : RatioMax;
+        end
+        default: fixed_q <= 1'b1;
+      endcase
+    end
+  end
+
+  logic [16:0] quotient;
+  logic [QuotientLatency-1:0] fixed_pipe_q;
+  logic [QuotientLatency-1:0][16:0] fixed_ratio_pipe_q;
+  logic [23:0] mapped_pipe_q[MappedDelay+1];
+
+  afl_quotient #(
+      .W(24)
+  ) u_quotient (
+      .clk     (clk),
+      .en      (en),
+      .dividend(numerator_q),
+      .divisor (denominator_q),
+      .quotient(quotient)
+  );
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      fixed_pipe_q <= {fixed_pipe_q[QuotientLatency-2:0], fixed_q};
+      fixed_ratio_pipe_q <= {fixed_ratio_pipe_q[QuotientLatency-2:0], fixed_ratio_q};
+      mapped_pipe_q[0] <= mapped_value;
+      for (int s = 1; s <= MappedDelay; s++) begin
+        mapped_pipe_q[s] <= mapped_pipe_q[s-1];
+      end
+    end
+  end
+
+  // Factor stage 1: region products
+  logic [16:0] ratio;
+  logic [2:0][25:0] linear_q;
+  logic [2:0][25:0] nonlinear_q;
+
+  assign ratio = fixed_pipe_q[QuotientLatency-1] ? fixed_ratio_pipe_q[QuotientLatency-1] : quotient;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int r = 0; r < 3; r++) begin
+        // The region word's reserved bits are not read.
+        /* verilator lint_off UNUSEDSIGNAL */
+        afl_tm_region_t region;
+        /* verilator lint_on UNUSEDSIGNAL */
+        logic [16:0] threshold;
+        region = item_q[FactorStart-1].region[r];
+        threshold = {1'b0, region.threshold, 8'd0};
+        linear_q[r] <= 26'(region.weight0) * 26'(ratio);
+        nonlinear_q[r] <= ratio > threshold ? 26'(region.weight1) * 26'(ratio - threshold) : '0;
+      end
+    end
+  end
+
+  // Factor stage 2: region factors
+  logic [2:0][18:0] factor_q;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int r = 0; r < 3; r++) begin
+        logic [26:0] sum;
+        sum = 27'(linear_q[r]) + 27'(nonlinear_q[r]) + 27'd128;
+        factor_q[r] <= 19'(sum >> 8);
+      end
+    end
+  end
+
+  // Factor stage 3: blend product
+  logic signed [37:0] step_q;
+  logic [18:0] start_q;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      // Each step reads only some of the item's fields.
+      /* verilator lint_off UNUSEDSIGNAL */
+      item_t item;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [18:0] first;
+      logic [18:0] second;
+      item = item_q[FactorStart+1];
+      first = item.pick == PICK_LOW || item.pick == PICK_LOW_MID ? factor_q[0] :
+          item.pick == PICK_HIGH ? factor_q[2] : factor_q[1];
+      second = item.pick == PICK_LOW_MID ? factor_q[1] : factor_q[2];
+      start_q <= first;
+      if (item.pick == PICK_LOW_MID || item.pick == PICK_MID_HIGH) begin
+        step_q <= 38'($signed({1'b0, second}) - $signed({1'b0, first})) *
+            38'($signed({1'b0, item.blend}));
+      end else begin
+        step_q <= '0;
+      end
+    end
+  end
+
+  // Factor stage 4: blended factor
+  logic [18:0] factor;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      // The blend stays within the two factors, so the upper bits are sign.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic signed [38:0] blended;
+      /* verilator lint_on UNUSEDSIGNAL */
+      blended = 39'($signed({1'b0, start_q})) + ((39'(step_q) + 39'sd32768) >>> 16);
+      factor <= 19'(blended);
+    end
+  end
+
+  // Chroma stages: half products, whole products, round and saturate
+  logic signed [P_W+10:0] chroma_low_q[2];
+  logic signed [P_W+9:0] chroma_high_q[2];
+  logic signed [P_W+19:0] chroma_q[2];
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      item_t item;
+      /* verilator lint_on UNUSEDSIGNAL */
+      item = item_q[FactorStart+3];
+      for (int k = 0; k < 2; k++) begin
+        logic [P_W-1:0] chroma;
+        chroma = k == 0 ? item.value[0] : item.value[2];
+        chroma_low_q[k] <= $signed(chroma) * $signed({1'b0, factor[9:0]});
+        chroma_high_q[k] <= $signed(chroma) * $signed({1'b0, factor[18:10]});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int k = 0; k < 2; k++) begin
+        chroma_q[k] <= (($signed((P_W + 20)'(chroma_high_q[k])) <<< 10) +
+            (P_W + 20)'(chroma_low_q[k]) + (P_W + 20)'(32768)) >>> 16;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      item_t item;
+      /* verilator lint_on UNUSEDSIGNAL */
+      item = item_q[Latency-2];
+      out_value <= item.value;
+      if (item.enable) begin
+        out_value[1] <= P_W'(mapped_pipe_q[MappedDelay]);
+        for (int k = 0; k < 2; k++) begin
+          logic [P_W-1:0] saturated;
+          if (chroma_q[k] > (P_W + 20)'(2 ** (P_W - 1) - 1)) begin
+            saturated = {1'b0, {(P_W - 1) {1'b1}}};
+          end else if (chroma_q[k] < -(P_W + 20)'(2 ** (P_W - 1))) begin
+            saturated = {1'b1, {(P_W - 1) {1'b0}}};
+          end else begin
+            saturated = chroma_q[k][P_W-1:0];
+          end
+          out_value[k == 0 ? 0 : 2] <= saturated;
+        end
+      end
+    end
+  end
 
 endmodule

@@ -1,0 +1,248 @@
+// 3x4 matrix on FP32 components with S5.16 coefficients, rounded once
+//
+// Every product of a 24-bit significand and a coefficient magnitude is
+// placed exactly in a 94-bit accumulator in units of 2^-60, which holds any
+// input that is a multiple of 2^-44 and below 2^16 (all curve, FP16 and code
+// values in the pipeline). The sum is normalized and rounded to nearest even,
+// to FP32 or to FP16. NaN and infinite inputs are resolved on the side and
+// override the result in the last stage.
+module afl_mat34_float #(
+    parameter bit OUT_FP16 = 1'b0
+) (
+    input  logic                             clk,
+    input  logic                             en,
+    input  logic                             enable,
+    input  afl_pkg::afl_mat34_t              matrix,
+    input  logic                [2:0][31:0] in_value,
+    output logic                [2:0][31:0] out_value  // FP16 in bits 15:0 when OUT_FP16
+);
+  import afl_color_pkg::*;
+
+  localparam int unsigned AccW = 94;
+  localparam int unsigned ProductW = 56;
+  localparam int unsigned LeadW = 7;
+  localparam int unsigned ExpAlign = 106;  // accumulator shift is exponent - 106
+  localparam int unsigned Latency = 8;
+  localparam logic [30:0] Fp32Overflow = 31'h477F_F000;  // 65520
+
+  typedef struct packed {
+    logic nan;
+    logic inf;
+    logic sign;
+  } special_t;
+
+  // Stage 1: decode and half products
+  logic [2:0][2:0][39:0] low_q;
+  logic [2:0][2:0][39:0] high_q;
+  logic [2:0][2:0] sign_q;
+  logic [2:0][2:0][7:0] exponent_q;
+  logic [2:0][31:0] offset_q;
+  special_t [2:0] special_q;
+  logic [Latency-2:0] enable_q;
+  logic [Latency-2:0][2:0][31:0] bypass_q;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int row = 0; row < 3; row++) begin
+        logic [2:0] product_inf;
+        logic [2:0] product_nan;
+        logic [2:0] product_sign;
+        for (int col = 0; col < 3; col++) begin
+          logic [31:0] coefficient;
+          logic [31:0] magnitude;
+          logic [23:0] significand;
+          logic [7:0] exponent;
+          logic input_nan;
+          logic input_inf;
+          coefficient = matrix[4*row+col];
+          magnitude = coefficient[31] ? -coefficient : coefficient;
+          exponent = in_value[col][30:23];
+          input_nan = exponent == '1 && in_value[col][22:0] != '0;
+          input_inf = exponent == '1 && in_value[col][22:0] == '0;
+          significand = exponent == '0 || input_nan || input_inf ? '0 : {1'b1, in_value[col][22:0]};
+          low_q[row][col] <= 40'(significand) * 40'(magnitude[15:0]);
+          high_q[row][col] <= 40'(significand) * 40'(magnitude[31:16]);
+          sign_q[row][col] <= in_value[col][31] ^ coefficient[31];
+          exponent_q[row][col] <= exponent;
+          product_nan[col] = input_nan || (input_inf && coefficient == '0);
+          product_inf[col] = input_inf && coefficient != '0;
+          product_sign[col] = in_value[col][31] ^ coefficient[31];
+        end
+        special_q[row].nan <= product_nan != '0 ||
+            ((product_inf & product_sign) != '0 && (product_inf & ~product_sign) != '0);
+        special_q[row].inf <= product_inf != '0;
+        special_q[row].sign <= (product_inf & product_sign) != '0;
+        offset_q[row] <= matrix[4*row+3];
+      end
+      enable_q <= {enable_q[Latency-3:0], enable};
+      bypass_q <= {bypass_q[Latency-3:0], in_value};
+    end
+  end
+
+  // Stage 2: whole products
+  logic [2:0][2:0][ProductW-1:0] product_q;
+  logic [2:0][2:0] sign_q2;
+  logic [2:0][2:0][7:0] exponent_q2;
+  logic [2:0][31:0] offset_q2;
+  special_t [Latency-2:1][2:0] special_pipe_q;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int row = 0; row < 3; row++) begin
+        for (int col = 0; col < 3; col++) begin
+          product_q[row][col] <= ProductW'(high_q[row][col]) * ProductW'(65536) +
+              ProductW'(low_q[row][col]);
+        end
+      end
+      sign_q2 <= sign_q;
+      exponent_q2 <= exponent_q;
+      offset_q2 <= offset_q;
+      special_pipe_q[1] <= special_q;
+      for (int s = 2; s < Latency - 1; s++) begin
+        special_pipe_q[s] <= special_pipe_q[s-1];
+      end
+    end
+  end
+
+  // Stage 3: place in the accumulator
+  logic signed [AccW-1:0] term_q[3][4];
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int row = 0; row < 3; row++) begin
+        for (int col = 0; col < 3; col++) begin
+          logic [AccW-1:0] placed;
+          if (exponent_q2[row][col] >= 8'(ExpAlign)) begin
+            placed = AccW'(product_q[row][col]) << (exponent_q2[row][col] - 8'(ExpAlign));
+          end else begin
+            placed = AccW'(product_q[row][col]) >> (8'(ExpAlign) - exponent_q2[row][col]);
+          end
+          term_q[row][col] <= sign_q2[row][col] ? -$signed(placed) : $signed(placed);
+        end
+        term_q[row][3] <= $signed(AccW'($signed(offset_q2[row]))) <<< 44;
+      end
+    end
+  end
+
+  // Stage 4 and 5: sum
+  logic signed [AccW-1:0] pair_q[3][2];
+  logic signed [AccW-1:0] sum_q[3];
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int row = 0; row < 3; row++) begin
+        pair_q[row][0] <= term_q[row][0] + term_q[row][1];
+        pair_q[row][1] <= term_q[row][2] + term_q[row][3];
+        sum_q[row] <= pair_q[row][0] + pair_q[row][1];
+      end
+    end
+  end
+
+  // Stage 6: magnitude and leading one
+  logic [2:0][AccW-1:0] magnitude_q;
+  logic [2:0][LeadW-1:0] lead_q;
+  logic [2:0] negative_q;
+  logic [2:0] zero_q;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int row = 0; row < 3; row++) begin
+        logic [AccW-1:0] magnitude;
+        logic [LeadW-1:0] lead;
+        magnitude = sum_q[row][AccW-1] ? AccW'(-sum_q[row]) : AccW'(sum_q[row]);
+        lead = '0;
+        for (int i = 0; i < AccW; i++) begin
+          if (magnitude[i]) begin
+            lead = LeadW'(i);
+          end
+        end
+        magnitude_q[row] <= magnitude;
+        negative_q[row] <= sum_q[row][AccW-1];
+        zero_q[row] <= magnitude == '0;
+        lead_q[row] <= lead;
+      end
+    end
+  end
+
+  // Stage 7: normalize
+  logic [2:0][AccW-1:0] normal_q;
+  logic [2:0][AccW-1:0] magnitude_q7;
+  logic [2:0][LeadW-1:0] lead_q7;
+  logic [2:0] negative_q7;
+  logic [2:0] zero_q7;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int row = 0; row < 3; row++) begin
+        normal_q[row] <= magnitude_q[row] << (LeadW'(AccW - 1) - lead_q[row]);
+      end
+      magnitude_q7 <= magnitude_q;
+      lead_q7 <= lead_q;
+      negative_q7 <= negative_q;
+      zero_q7 <= zero_q;
+    end
+  end
+
+  // Stage 8: round and pack
+  logic [2:0][31:0] rounded;
+
+  always_comb begin
+    for (int row = 0; row < 3; row++) begin
+      logic round_bit;
+      logic sticky;
+      logic [30:0] magnitude;
+      round_bit = 1'b0;
+      sticky = 1'b0;
+      rounded[row] = '0;
+      if (OUT_FP16) begin
+        if (lead_q7[row] >= LeadW'(76)) begin
+          magnitude = 31'h7C00;
+        end else if (lead_q7[row] >= LeadW'(46)) begin
+          round_bit = normal_q[row][AccW-12];
+          sticky = normal_q[row][AccW-13:0] != '0;
+          magnitude = 31'({5'(lead_q7[row] - LeadW'(45)), normal_q[row][AccW-2-:10]});
+          magnitude = magnitude + 31'(round_bit && (sticky || magnitude[0]));
+        end else begin
+          round_bit = magnitude_q7[row][35];
+          sticky = magnitude_q7[row][34:0] != '0;
+          magnitude = 31'(magnitude_q7[row][45:36]);
+          magnitude = magnitude + 31'(round_bit && (sticky || magnitude[0]));
+        end
+        rounded[row] = {16'd0, negative_q7[row] && !zero_q7[row], magnitude[14:0]};
+      end else begin
+        round_bit = normal_q[row][AccW-25];
+        sticky = normal_q[row][AccW-26:0] != '0;
+        magnitude = {8'(lead_q7[row]) + 8'd67, normal_q[row][AccW-2-:23]};
+        magnitude = magnitude + 31'(round_bit && (sticky || magnitude[0]));
+        if (magnitude >= Fp32Overflow) begin
+          magnitude = FP32_POS_INF[30:0];
+        end
+        if (zero_q7[row]) begin
+          magnitude = '0;
+        end
+        rounded[row] = {negative_q7[row] && !zero_q7[row], magnitude};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int row = 0; row < 3; row++) begin
+        special_t special;
+        special = special_pipe_q[Latency-2][row];
+        if (!enable_q[Latency-2]) begin
+          out_value[row] <= OUT_FP16 ? {16'd0, fp32_to_fp16(bypass_q[Latency-2][row])} :
+              bypass_q[Latency-2][row];
+        end else if (special.nan) begin
+          out_value[row] <= OUT_FP16 ? 32'h0000_7E00 : FP32_QNAN;
+        end else if (special.inf) begin
+          out_value[row] <= OUT_FP16 ? {16'd0, special.sign, 15'h7C00} :
+              {special.sign, FP32_POS_INF[30:0]};
+        end else begin
+          out_value[row] <= rounded[row];
+        end
+      end
+    end
+  end
+
+endmodule

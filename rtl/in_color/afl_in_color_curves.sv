@@ -1,0 +1,391 @@
+// EOTF and tone curves of every slot
+//
+// The table loader writes each slot's curves into one single-port store per
+// curve kind, eight entries to a word. Lookups read one of two working sets,
+// which hold the EOTF and tone curve of one slot each, in one copy per lane
+// and channel. While a pass runs, the curves of the slot expected next are
+// copied into the other set, eight entries per clock, so a copy takes 129
+// clocks. A quad whose slot no set holds waits for a copy. Tags are cleared at
+// every job start, so a job never uses a curve loaded for another job.
+module afl_in_color_curves
+  import afl_pkg::*;
+  import afl_color_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+           afl_tbl_wr_if.sink                             tbl,
+    input  logic                                          job_start,
+    input  logic                                          job_active,
+    input  logic           [NUM_SLOTS-1:0]                needs,  // slot uses EOTF or tone curve
+    // Input side: set for the quad at the input
+    input  logic                                          request,
+    input  logic           [SLOT_W-1:0]                   request_slot,
+    output logic                                          grant,
+    output logic                                          grant_set,
+    input  logic                                          acquire,  // quad taken with grant_set
+    input  logic                                          retire,  // a quad left the lookups
+    input  logic                                          retire_set,
+    // Headers per slot
+    output afl_curve_hdr_t [NUM_SLOTS-1:0][2:0]           eotf_header,
+    output afl_curve_hdr_t [NUM_SLOTS-1:0]                tone_header,
+    // EOTF lookups; the set is given with the addresses
+    input  logic                                          rd_en,
+    input  logic                                          eotf_set,
+    input  logic           [PPC-1:0][2:0][5:0]            eotf_even_addr,
+    input  logic           [PPC-1:0][2:0][5:0]            eotf_odd_addr,
+    output logic           [PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_even_word,
+    output logic           [PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_odd_word,
+    output logic           [PPC-1:0][2:0][ENTRY_W-1:0]    eotf_end_entry,
+    // Tone lookups
+    input  logic                                          tone_set,
+    input  logic           [PPC-1:0][6:0]                 tone_even_addr,
+    input  logic           [PPC-1:0][6:0]                 tone_odd_addr,
+    output logic           [PPC-1:0][3:0][ENTRY_W-1:0]    tone_even_word,
+    output logic           [PPC-1:0][3:0][ENTRY_W-1:0]    tone_odd_word,
+    output logic           [PPC-1:0][ENTRY_W-1:0]         tone_end_entry
+);
+
+  localparam int unsigned EotfGroups = 65;
+  localparam int unsigned ToneGroups = 129;
+  localparam int unsigned EotfDepth = NUM_SLOTS * EotfGroups;
+  localparam int unsigned ToneDepth = NUM_SLOTS * ToneGroups;
+  localparam int unsigned EotfAddrW = $clog2(EotfDepth);
+  localparam int unsigned ToneAddrW = $clog2(ToneDepth);
+  localparam int unsigned Sets = 2;
+  localparam int unsigned CountW = 8;
+
+  // -------------------------------------------------------------------------
+  // Capture and store
+  // -------------------------------------------------------------------------
+  logic eotf_group_valid;
+  logic [SLOT_W-1:0] eotf_group_slot;
+  logic [6:0] eotf_group_index;
+  logic [7:0][47:0] eotf_group_entries;
+  logic eotf_header_valid;
+  logic [SLOT_W-1:0] eotf_header_slot;
+  logic [1:0] eotf_header_channel;
+  afl_curve_hdr_t eotf_captured;
+
+  afl_lut_capture #(
+      .TABLE    (TABLE_EOTF),
+      .INTERVALS(512)
+  ) u_eotf_capture (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tbl           (tbl),
+      .group_valid   (eotf_group_valid),
+      .group_slot    (eotf_group_slot),
+      .group_index   (eotf_group_index),
+      .group_entries (eotf_group_entries),
+      .header_valid  (eotf_header_valid),
+      .header_slot   (eotf_header_slot),
+      .header_channel(eotf_header_channel),
+      .header        (eotf_captured)
+  );
+
+  logic tone_group_valid;
+  logic [SLOT_W-1:0] tone_group_slot;
+  logic [7:0] tone_group_index;
+  logic [7:0][47:0] tone_group_entries;
+  logic tone_header_valid;
+  logic [SLOT_W-1:0] tone_header_slot;
+  // Only the I channel of a tone curve is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] tone_header_channel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  afl_curve_hdr_t tone_captured;
+
+  afl_lut_capture #(
+      .TABLE    (TABLE_TONE),
+      .INTERVALS(1024)
+  ) u_tone_capture (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tbl           (tbl),
+      .group_valid   (tone_group_valid),
+      .group_slot    (tone_group_slot),
+      .group_index   (tone_group_index),
+      .group_entries (tone_group_entries),
+      .header_valid  (tone_header_valid),
+      .header_slot   (tone_header_slot),
+      .header_channel(tone_header_channel),
+      .header        (tone_captured)
+  );
+
+  always_ff @(posedge clk) begin
+    if (eotf_header_valid && 32'(eotf_header_slot) < NUM_SLOTS && eotf_header_channel != 2'd3) begin
+      eotf_header[eotf_header_slot][eotf_header_channel] <= eotf_captured;
+    end
+    if (tone_header_valid && 32'(tone_header_slot) < NUM_SLOTS && tone_header_channel == 2'd1) begin
+      tone_header[tone_header_slot] <= tone_captured;
+    end
+  end
+
+  // Copy state
+  logic copying_q;
+  logic copy_set_q;
+  logic [SLOT_W-1:0] copy_slot_q;
+  logic [7:0] copy_group_q;
+  logic copy_read;
+
+  assign copy_read = copying_q && !eotf_group_valid && !tone_group_valid;
+
+  // Stores: table writes take the port, copies read it between jobs' loads
+  logic [EotfAddrW-1:0] eotf_store_addr;
+  logic [ToneAddrW-1:0] tone_store_addr;
+  logic [8*48-1:0] eotf_store_data;
+  logic [8*16-1:0] tone_store_write;
+  logic [8*16-1:0] tone_store_data;
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) begin
+      tone_store_write[16*k+:16] = tone_group_entries[k][31:16];
+    end
+  end
+
+  assign eotf_store_addr = eotf_group_valid ?
+      EotfAddrW'(32'(eotf_group_slot) * EotfGroups + 32'(eotf_group_index)) :
+      EotfAddrW'(32'(copy_slot_q) * EotfGroups + 32'(copy_group_q));
+  assign tone_store_addr = tone_group_valid ?
+      ToneAddrW'(32'(tone_group_slot) * ToneGroups + 32'(tone_group_index)) :
+      ToneAddrW'(32'(copy_slot_q) * ToneGroups + 32'(copy_group_q));
+
+  afl_ram_sp #(
+      .WIDTH(8 * 48),
+      .DEPTH(EotfDepth)
+  ) u_eotf_store (
+      .clk  (clk),
+      .req  (eotf_group_valid || (copy_read && copy_group_q < 8'(EotfGroups))),
+      .we   (eotf_group_valid),
+      .addr (eotf_store_addr),
+      .wdata(eotf_group_entries),
+      .rdata(eotf_store_data)
+  );
+
+  afl_ram_sp #(
+      .WIDTH(8 * 16),
+      .DEPTH(ToneDepth)
+  ) u_tone_store (
+      .clk  (clk),
+      .req  (tone_group_valid || copy_read),
+      .we   (tone_group_valid),
+      .addr (tone_store_addr),
+      .wdata(tone_store_write),
+      .rdata(tone_store_data)
+  );
+
+  // -------------------------------------------------------------------------
+  // Working sets
+  // -------------------------------------------------------------------------
+  logic [Sets-1:0] tag_valid_q;
+  logic [Sets-1:0][SLOT_W-1:0] tag_slot_q;
+  logic [Sets-1:0][CountW-1:0] in_flight_q;
+  logic [Sets-1:0] held;
+  logic [Sets-1:0] free;
+  logic current_set_q;
+  logic [SLOT_W-1:0] current_slot_q;
+
+  for (genvar set = 0; set < Sets; set++) begin : g_state
+    assign held[set] = tag_valid_q[set] && !(copying_q && copy_set_q == 1'(set));
+    assign free[set] = in_flight_q[set] == '0 && !(copying_q && copy_set_q == 1'(set));
+  end
+
+  // Input grant
+  logic [Sets-1:0] hit;
+
+  always_comb begin
+    for (int set = 0; set < Sets; set++) begin
+      hit[set] = held[set] && tag_slot_q[set] == request_slot;
+    end
+  end
+
+  assign grant = request && hit != '0;
+  assign grant_set = !hit[0];
+
+  // Slot expected next: the next slot above the current one that uses a
+  // curve, wrapping to the lowest
+  logic [SLOT_W-1:0] next_slot;
+  logic next_found;
+
+  always_comb begin
+    logic above;
+    next_slot = '0;
+    next_found = 1'b0;
+    above = 1'b0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (needs[s] && SLOT_W'(s) != current_slot_q) begin
+        if (SLOT_W'(s) > current_slot_q) begin
+          next_slot = SLOT_W'(s);
+          above = 1'b1;
+          next_found = 1'b1;
+        end else if (!above) begin
+          next_slot = SLOT_W'(s);
+          next_found = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Copy start: a miss at the input first, else the expected slot
+  logic miss;
+  logic start_copy;
+  logic start_set;
+  logic [SLOT_W-1:0] start_slot;
+  logic next_held;
+
+  assign miss = request && hit == '0;
+  assign next_held = (tag_valid_q[0] && tag_slot_q[0] == next_slot) ||
+      (tag_valid_q[1] && tag_slot_q[1] == next_slot);
+
+  always_comb begin
+    start_copy = 1'b0;
+    start_set  = 1'b0;
+    start_slot = request_slot;
+    if (job_active && !copying_q && !job_start) begin
+      if (miss) begin
+        if (free[!current_set_q]) begin
+          start_copy = 1'b1;
+          start_set  = !current_set_q;
+        end else if (free[current_set_q]) begin
+          start_copy = 1'b1;
+          start_set  = current_set_q;
+        end
+      end else if (next_found && !next_held && free[!current_set_q]) begin
+        start_copy = 1'b1;
+        start_set  = !current_set_q;
+        start_slot = next_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copying_q      <= 1'b0;
+      copy_group_q   <= '0;
+      tag_valid_q    <= '0;
+      current_set_q  <= 1'b0;
+      current_slot_q <= '0;
+    end else if (job_start || !job_active) begin
+      copying_q   <= 1'b0;
+      tag_valid_q <= '0;
+    end else begin
+      if (start_copy) begin
+        copying_q <= 1'b1;
+        copy_set_q <= start_set;
+        copy_slot_q <= start_slot;
+        copy_group_q <= '0;
+        tag_valid_q[start_set] <= 1'b0;
+      end else if (copy_read) begin
+        copy_group_q <= copy_group_q + 8'd1;
+        if (copy_group_q == 8'(ToneGroups - 1)) begin
+          copying_q <= 1'b0;
+          tag_valid_q[copy_set_q] <= 1'b1;
+          tag_slot_q[copy_set_q] <= copy_slot_q;
+        end
+      end
+      if (acquire) begin
+        current_set_q  <= grant_set;
+        current_slot_q <= request_slot;
+      end
+    end
+  end
+
+  for (genvar set = 0; set < Sets; set++) begin : g_count
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        in_flight_q[set] <= '0;
+      end else begin
+        in_flight_q[set] <= in_flight_q[set] + CountW'(acquire && grant_set == 1'(set)) -
+            CountW'(retire && retire_set == 1'(set));
+      end
+    end
+  end
+
+  // The store read of a group lands one clock later. The last group's read
+  // clears copying_q in the same clock, so its write is tracked separately.
+  logic write_q;
+  logic write_set_q;
+  logic [7:0] write_group_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= copy_read && job_active && !job_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_set_q   <= copy_set_q;
+    write_group_q <= copy_group_q;
+  end
+
+  // Copies, and the read select aligned with the RAM outputs
+  logic eotf_set_q;
+  logic tone_set_q;
+  logic [Sets-1:0][PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_even_all;
+  logic [Sets-1:0][PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_odd_all;
+  logic [Sets-1:0][PPC-1:0][2:0][ENTRY_W-1:0] eotf_end_all;
+  logic [Sets-1:0][PPC-1:0][3:0][ENTRY_W-1:0] tone_even_all;
+  logic [Sets-1:0][PPC-1:0][3:0][ENTRY_W-1:0] tone_odd_all;
+  logic [Sets-1:0][PPC-1:0][ENTRY_W-1:0] tone_end_all;
+
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      eotf_set_q <= eotf_set;
+      tone_set_q <= tone_set;
+    end
+  end
+
+  for (genvar set = 0; set < Sets; set++) begin : g_set
+    for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
+      for (genvar c = 0; c < 3; c++) begin : g_channel
+        logic [7:0][ENTRY_W-1:0] entries;
+
+        always_comb begin
+          for (int k = 0; k < 8; k++) begin
+            entries[k] = eotf_store_data[48*k+16*c+:16];
+          end
+        end
+
+        afl_lut_bank #(
+            .INTERVALS(512)
+        ) u_eotf (
+            .clk       (clk),
+            .wr_en     (write_q && write_set_q == 1'(set) && write_group_q < 8'(EotfGroups)),
+            .wr_group  (7'(write_group_q)),
+            .wr_entries(entries),
+            .rd_en     (rd_en),
+            .even_addr (eotf_even_addr[lane][c]),
+            .odd_addr  (eotf_odd_addr[lane][c]),
+            .even_word (eotf_even_all[set][lane][c]),
+            .odd_word  (eotf_odd_all[set][lane][c]),
+            .end_entry (eotf_end_all[set][lane][c])
+        );
+      end
+
+      afl_lut_bank #(
+          .INTERVALS(1024)
+      ) u_tone (
+          .clk       (clk),
+          .wr_en     (write_q && write_set_q == 1'(set)),
+          .wr_group  (write_group_q),
+          .wr_entries(tone_store_data),
+          .rd_en     (rd_en),
+          .even_addr (tone_even_addr[lane]),
+          .odd_addr  (tone_odd_addr[lane]),
+          .even_word (tone_even_all[set][lane]),
+          .odd_word  (tone_odd_all[set][lane]),
+          .end_entry (tone_end_all[set][lane])
+      );
+    end
+  end
+
+  assign eotf_even_word = eotf_even_all[eotf_set_q];
+  assign eotf_odd_word  = eotf_odd_all[eotf_set_q];
+  assign eotf_end_entry = eotf_end_all[eotf_set_q];
+  assign tone_even_word = tone_even_all[tone_set_q];
+  assign tone_odd_word  = tone_odd_all[tone_set_q];
+  assign tone_end_entry = tone_end_all[tone_set_q];
+
+endmodule
