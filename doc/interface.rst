@@ -202,14 +202,22 @@ Checks in detail:
 * DESTINATION alpha fill requires an output format whose alpha occupies
   whole bytes (the four ARGB8 orders and FP16 RGBA).
 * TNR requires the target to equal the output image, sub-frames off and no
-  output flip or transpose.
-* FP16 sources require 1-tap filters and the YUV matrix and EOTF off.
+  output flip or transpose; its further checks are listed under "TNR
+  checks".
+* FP16 sources require the YUV matrix and EOTF off.
+* Filter modes and lengths (FILTER_TAPS): mode 1 (LDC) only with the warp
+  modes (``GeoTranMode`` 2 and 3), modes 0 and 2 only with scale mode, and
+  modes 1 and 2 only with ``FilterLengthX`` and ``FilterLengthY`` both 2.
 * Color chain (code COLOR_CHAIN): a slot's L'M'S' to ICtCp, tone map,
   ICtCp to L'M'S' and inverse PQ stages require its PQ stage; OCSC1 requires
   the OETF; the FP16 RGBA output requires ``OutgSrcSel`` OCSC0. LUT modes 2
   and 3 and transfer selections 3 give RESERVED_ENUM, and the direct transfer
   selections (``FitpLutTfsel`` or ``BitpLutTfsel`` 2) give FEATURE.
 * Plane addresses and pitches are multiples of 32 bytes.
+* A mesh slot's ``MeshAddr`` is a multiple of 32 bytes and its
+  ``SparseWarpMapSfcPad`` a multiple of 4 (ALIGNMENT); its regions add up to
+  the destination rectangle and the pad holds a row of points (MESH_CONFIG),
+  as "Sparse mesh" states.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
   mode are not available.
 
@@ -312,22 +320,84 @@ Y = y - DstTop + 0.5. Then u = m0 X + m1 Y + m2, v = m3 X + m4 Y + m5 and
 w = m6 X + m7 Y + m8 (w = 1 when ``IPTMode`` is 0, affine), and the source
 position is (u / w, v / w) in source pixels, with pixel centers at half
 integers. Formats: m0, m1, m3, m4 are S7.24; m2, m5 are S17.14; m6, m7 are
-S1.30; m8 is S3.28. Perspective is used with ``GeoTranMode`` 2 and the 4-tap
-LDC filter. (Not built yet.)
+S1.30; m8 is S3.28. Perspective is used with ``GeoTranMode`` 2.
+
+The block computes the position in integers, in the steps below, and the
+result is bit exact. The m values are taken as signed integers,
+Xh = 2 (x - DstLeft) + 1 and Yh = 2 (y - DstTop) + 1, and sat33 clamps to
+[-2^32, 2^32 - 1].
+
+1. U = m0 Xh + m1 Yh + 2^11 m2 and V = m3 Xh + m4 Yh + 2^11 m5 are u and v in
+   units of 2^-25, and W = m6 Xh + m7 Yh + 2^3 m8 is w in units of 2^-31.
+   All three are exact (they fit in 49 bits).
+2. Affine (``IPTMode`` 0): Pu = sat33(floor(U / 2^9)) and
+   Pv = sat33(floor(V / 2^9)). The remaining steps apply to perspective.
+3. If W <= 0 the pixel is invalid (see "Warp footprints"). Otherwise
+   e = floor(log2 W), from 0 to 47, and the mantissa is
+   M = floor(W 2^(23 - e)), so 2^23 <= M < 2^24.
+4. The seed is R0 = SEED[k], where k = floor(M / 2^14) - 512 (bits 22:14 of
+   M) and SEED[k] = round(2^23 / (1025 + 2 k)). For example SEED[0] = 8184,
+   SEED[1] = 8168 and SEED[511] = 4098.
+5. One Newton step gives D = 2^36 - M R0 and
+   R1 = 2^11 R0 + floor(R0 D / 2^25), the reciprocal of M / 2^23 in units of
+   2^-24 (R1 < 2^24).
+6. Su = sat33(floor(U 2^(22 - e))) and Sv = sat33(floor(V 2^(22 - e))),
+   which is an arithmetic right shift by e - 22 when e > 22 and a left shift
+   otherwise.
+7. Pu = floor(Su R1 / 2^24) and Pv = floor(Sv R1 / 2^24).
+
+Pu and Pv are u / w and v / w in units of 2^-16 source pixels. A position
+that saturates in step 2 or 6 keeps its sign and lies at least 2^15 pixels
+from the origin, so it is outside every source rectangle.
 
 Sparse mesh
 ~~~~~~~~~~~
 
-With ``GeoTranMode`` 3 the source position comes from a mesh of points at
-``MeshAddr``. A point is 8 bytes, the source x and y as S17.14 each; point
-(i, j) is at ``MeshAddr + 8 (j SparseWarpMapSfcPad + i)``. The destination
-rectangle is split into up to four regions per axis (``HorRegionNum``,
-``VerRegionNum`` hold the count minus one) of ``horRegionWidth`` and
-``verRegionHeight`` pixels (minus one); inside region r the points sit every
-2^log2HorSpace_r pixels across and 2^log2VerSpace_r pixels down, starting at
-the region's first pixel, and the point at the region's far edge is shared
-with the next region. A pixel's position is the bilinear interpolation of the
-four surrounding points. (Not built yet.)
+With ``GeoTranMode`` 3 (large build only) the source position comes from a
+mesh of points at ``MeshAddr``. A point is 8 bytes, the source x and then y,
+each S17.14 in source pixels with pixel centers at half integers, like u / w.
+Point (i, j) is at ``MeshAddr + 8 (j SparseWarpMapSfcPad + i)``. The mesh
+starts at the destination rectangle's top-left pixel.
+
+Along x the destination rectangle is split into regions. With
+``NonFixedPatchEn`` 0 there is one region as wide as the rectangle with
+spacing 2^s0, s0 = ``log2HorSpace_0``. With ``NonFixedPatchEn`` 1 there are
+``HorRegionNum`` + 1 regions, region r being ``horRegionWidth[r]`` + 1 pixels
+wide with spacing 2^sr, sr = ``log2HorSpace_r``, and the widths must add up to
+the rectangle's width. The spacing field cannot encode anything outside 1 to
+128 pixels. Region r has n_r = ceil(W_r / 2^sr) cells and owns point columns
+c_r to c_r + n_r, where c_0 = 0 and c_(r+1) = c_r + n_r, so the last column
+of a region is the first of the next. The mesh has N = c_last + n_last + 1
+point columns. A last cell narrower than 2^sr still uses the weights of a
+full cell. Rows are the same with ``VerRegionNum``, ``verRegionHeight`` and
+``log2VerSpace_r``.
+
+For the destination pixel (x, y), let dx = x - DstLeft, let r be the region
+that holds dx, starting at pixel B_r, and t = dx - B_r. The pixel lies in
+point column i = c_r + floor(t / 2^sr) with weight a = t mod 2^sr, and
+likewise in point row j with weight b and spacing 2^ty. With P00, P10, P01
+and P11 the x values (then the y values) of points (i, j), (i + 1, j),
+(i, j + 1) and (i + 1, j + 1) as signed integers in units of 2^-14,
+
+  Q = (P00 (2^sx - a) + P10 a) (2^ty - b) + (P01 (2^sx - a) + P11 a) b
+
+is exact in units of 2^-(14 + sx + ty), where sx and ty are the log2
+spacings of the pixel's column region and row region. Then
+Pu = sat33(floor(Q 2^(2 - sx - ty))), and Pv likewise from the y values.
+
+Mesh reads use the ``arid`` range of the mesh. For each pass the block reads
+point rows j(top) to j(bottom) + 1 and point columns i(left) to
+i(right) + 1, where top, bottom, left and right are the first and last rows
+and columns of the pass's pixels in the slot's destination rectangle, rounded
+out to whole 32-byte words, in bursts of at most 256 bytes that never cross
+4 KB. ``MeshAddr`` must be a multiple of 32 and ``SparseWarpMapSfcPad`` a
+multiple of 4 (ALIGNMENT otherwise). ``SparseWarpMapSfcPad`` must be at least
+N, and with ``NonFixedPatchEn`` 1 the regions must add up to the destination
+rectangle (MESH_CONFIG otherwise). Reads therefore stay inside the mesh's
+point rows of ``SparseWarpMapSfcPad`` points each. ``SparseWarpMapWidth`` and
+``SparseWarpMapHeight`` are not used. An error response on a mesh read ends
+the job with READ_BUS. The mesh of a pass is read while earlier passes run,
+so a mesh surface that changes during the job gives undefined results.
 
 Tables
 ------
@@ -427,7 +497,8 @@ The scaler coefficient table of a slot is 64 rows of 32 bytes: rows 0 to 31
 hold the horizontal filter for phases 0 to 31 and rows 32 to 63 the vertical
 filter. A row holds ten signed 16-bit coefficients (S10 values, sign
 extended) that sum to 256; an N-tap filter uses the first N. It is fetched
-only for scale-mode slots with a filter of more than one tap.
+only for scale-mode slots with a filter of more than one tap, and used only
+when ``FilterOverride`` is 1.
 
 Pixel formats
 -------------
@@ -485,14 +556,166 @@ maps to source X is x - DstLeft, or DstRight - 1 - x with ``SlotFlipX``; with
 ``SlotTranspose`` source X follows the destination Y axis instead (y - DstTop,
 or DstBottom - 1 - y with the flip). Source Y is handled the same way. The
 source position is p = SrcLeft + d StepX + ((StepX - 0x10000) >>> 1) in
-U14.16, with integer part i = p >> 16 and phase p[15:11]. A 1-tap filter
-samples column i + 1 when the phase is 16 or more, else i. An N-tap filter
-(N = 2, 5, 10) samples columns i - floor((N - 1) / 2) + k for k = 0 to N - 1
-with the coefficients of the phase. Samples are clamped to the source box
-[floor(SrcLeft), ceil(SrcRight) - 1], or, when ``SrcMaskPixelFillMode`` is 1,
-a pixel whose position p lies outside [SrcLeft, SrcRight) takes the slot's
-override color. Filtered values are (sum c_k s_k + 128) >> 8, clamped to
-[0, 65535].
+U14.16, with integer part i = p >> 16 and phase p[15:11] (0 to 31). In this
+coordinate column i has its center at i, so the sample point lies phase / 32
+of the way from column i to column i + 1. Source Y gives the row j and its
+phase the same way, with SrcTop and StepY.
+
+The taps of an axis depend on its filter length (``FilterLengthX`` for
+columns, ``FilterLengthY`` for rows):
+
+====== ================================= ==========================
+length taps (columns)                    coefficients
+====== ================================= ==========================
+1      i, or i + 1 when the phase >= 16  none
+2      i, i + 1                          k = 0, 1 from the left
+5      i - 2 to i + 2                    k = 0 to 4 from the left
+10     i - 4 to i + 5                    k = 0 to 9 from the left
+====== ================================= ==========================
+
+Every tap is clamped on its own to the source box, columns to
+[floor(SrcLeft), ceil(SrcRight) - 1] and rows to
+[floor(SrcTop), ceil(SrcBottom) - 1], so near an edge several taps read the
+edge pixel. When ``SrcMaskPixelFillMode`` is 1, a pixel whose position lies
+outside [SrcLeft, SrcRight) in X or [SrcTop, SrcBottom) in Y takes the slot's
+override color instead, and its taps are not used. The taps are then filtered
+as "Filters" describes.
+
+For example, at 2:1 (StepX = 0x20000) with SrcLeft = 0, destination offset 3
+gives p = 0x68000, so i = 6 and the phase is 16. A 5-tap filter takes
+columns 4 to 8 with the phase-16 coefficients, and a 1-tap filter takes
+column 7.
+
+Filters
+~~~~~~~
+
+The resampler filters each slot's taps in the mode chosen by
+``PxlgFilterMode``: 0 separable polyphase (scale mode), 1 the 4x4 LDC filter
+(warp modes) and 2 the 5x5 convolution (scale mode at 1:1). Components are
+filtered one at a time, alpha included, with the same coefficients. A
+component is the 20-bit word that unpack delivers: for fixed-point formats a
+signed code in which 65535 means 1.0, for FP16 formats the FP16 value. Every
+mode takes every source format.
+
+**Tap sums.** Each filter is built from tap sums T(c, s) of taps s_k with S10
+coefficients c_k. For fixed-point sources
+
+    T(c, s) = sat(floor((sum c_k s_k + 128) / 256)),
+
+where sat() saturates to the 20-bit range [-524288, 524287]. For FP16 sources
+T is computed in block floating point:
+
+1. Taps whose coefficient is 0 take no part. If no tap is left, T is +0.
+2. If a tap left is NaN, or the products c_k s_k include both +Inf and -Inf,
+   T is NaN (0x7E00). Otherwise, if a tap left is infinite, T is the infinity
+   of sign(c_k) sign(s_k).
+3. Every finite tap is m 2^(e - 25) with an 11-bit integer m (the hidden bit
+   and the 10 fraction bits, or just the fraction for a subnormal) and e the
+   biased exponent (1 for subnormals). E is the largest e among the taps.
+4. Each tap is aligned to E with four guard bits and truncated toward minus
+   infinity: A_k = floor(sign_k m_k 2^(4 - (E - e_k))), a 16-bit signed value.
+5. S = sum c_k A_k is exact, and T is S 2^(E - 37) rounded once to FP16,
+   to nearest with ties to even. An exact zero is +0, subnormal results are
+   kept and a magnitude that rounds past 65504 gives an infinity.
+
+**Coefficients.** ``FilterOverride`` (filter section) chooses the
+polyphase coefficients of every scale-mode slot. When it is 0 the defaults
+are used: the 2-tap filter of phase f is (256 - 8 f, 8 f), and the 5- and
+10-tap filters come from the tables below, for the band of the axis' step
+(StepX for the horizontal pass, StepY for the vertical pass): 1:1 for a step
+up to 0x10000, 2:1 up to 0x20000 and 4:1 above. When it is 1, the slot's
+scaler coefficient table is used (see "Tables"): row f for the horizontal
+pass and row 32 + f for the vertical pass, coefficient k from the first N.
+Every coefficient of the descriptor and the tables is the signed value of
+bits 9:0 of its 16-bit field.
+
+**Polyphase mode (0).** The horizontal pass runs first. For each tap row
+r_j of the vertical filter it gives h_j = T(cx, row r_j at the column taps),
+with cx the horizontal coefficients of the phase. The vertical pass then gives
+T(cy, h_0 .. h_{N-1}). An axis with a 1-tap filter does no arithmetic: its
+pass passes the one tap unchanged, so a 1-tap by 1-tap slot outputs the source
+pixel exactly. The h_j are 20-bit words of the same kind as the source
+(a saturated code, or FP16 rounded once), which is the strip buffer's format,
+so the horizontal pass rounds once and the vertical pass rounds once.
+
+**LDC mode (1).** Warp passes filter each pixel with 4x4 taps, the block
+that "Warp footprints" places around the source position, with the phases
+given there. The phase-f coefficients are GeoFilterCoeff[f][k] for f up to
+16 and GeoFilterCoeff[32 - f][3 - k] above, the same for both axes and every
+component. The horizontal pass filters the four rows with the X phase and the
+vertical pass filters the four results with the Y phase, as in mode 0.
+
+**2D convolution (2).** The slot is in scale mode at 1:1 with 5-tap filters
+on both axes. The center tap is (i, j), the phases are ignored, and the 25
+taps at columns i - 2 to i + 2 and rows j - 2 to j + 2 are clamped as in
+scale mode. Tap (a, b), with a and b the column and row offsets from the
+center, takes the coefficient named by abs(a) and abs(b):
+
+============ ============ ============ ============
+abs(a)       abs(b) = 0   abs(b) = 1   abs(b) = 2
+============ ============ ============ ============
+0            c0           c1           c3
+1            c1           c2           c4
+2            c3           c4           c5
+============ ============ ============ ============
+
+with c0 to c5 from ``GeoFilterCoeff2D``. With S = sum C P over the 25 taps,
+F = ``FilterAdjustFactor`` (256 means 1.0) and L = ``Log2CoeffSum``, a
+fixed-point component becomes g = floor((F S + 2^(7 + L)) / 2^(8 + L)),
+saturated to 20 bits. For an FP16 source S is the block floating point sum of
+step 5 above and g is F S 2^(E - 45 - L) rounded once to FP16.
+
+Bit c of ``EdgeEnhanceEn`` turns component c (0 R or V, 1 G or Y, 2 B or U)
+into edge enhancement, which adds a cored and limited g to the center pixel P:
+d = 0 when abs(g) < ThreshLow, otherwise d = g clipped to [-ThreshHigh,
+ThreshHigh], or d = g when ``FilterThreshHigh`` is 0. The output is P + d,
+saturated to 20 bits. ThreshLow and ThreshHigh are ``FilterThreshLow`` and
+``FilterThreshHigh`` times 16 for fixed-point sources, and the same fields
+divided by 4096 for FP16 sources, where g and d stay exact and P + d is
+rounded once to FP16 (P counts as a tap for E and the special values, and
+takes part as its aligned value A). Alpha and components without the bit get
+g.
+
+**Bypass and clamp.** With ``PxlgFilterBypassEn`` every mode outputs one tap
+unchanged: the 1-tap choice of each axis in modes 0 and 1 (tap 1 of the block
+below phase 16, else tap 2) and the center tap in mode 2. For fixed-point
+sources the output of every mode is finally clamped by
+``PxlgOutputClampMode``: 0 to [-98303, 163837], which is [-1.5, 2.5), and 1
+to [0, 65535]. FP16 outputs keep their whole range.
+
+.. include:: rsmp_coef_tables.rst.inc
+
+Warp footprints
+~~~~~~~~~~~~~~~
+
+In the warp modes (``GeoTranMode`` 2 and 3) each destination pixel gets the
+sample point sx = Pu - 2^15, sy = Pv - 2^15 in units of 2^-16 source pixels,
+so that integer values fall on pixel centers as p does in scale mode. The
+slot's flips, transpose and scale steps are not used. Along x,
+r = sx + 2^10 is the point rounded to the nearest 1/32 pixel,
+i = floor(r / 2^16), and the phase is bits 15:11 of r. The 4-tap LDC filter
+takes columns i - 1 to i + 2 with the coefficients of that phase, and rows
+follow from sy in the same way. For example sx = 0x2_7C00 (2.484375) gives
+r = 0x2_8000, columns 1 to 4 and phase 16.
+
+Outside the source rectangle the scale-mode rules hold, per tap and per
+pixel:
+
+* A tap column or row outside the source box [floor(SrcLeft),
+  ceil(SrcRight) - 1] x [floor(SrcTop), ceil(SrcBottom) - 1] is replaced by
+  the nearest one inside it.
+* With ``SrcMaskPixelFillMode`` 1 a pixel whose point (sx, sy) lies outside
+  [SrcLeft, SrcRight) x [SrcTop, SrcBottom) takes the slot's override color.
+* A perspective pixel with W <= 0 is invalid and takes the override color
+  whatever ``SrcMaskPixelFillMode`` says.
+
+A quad of PPC pixels is read as one 8x5 footprint when the 4x4 tap blocks of
+its pixels fit in one: after each pixel's first tap column is clamped to
+[floor(SrcLeft) - 3, ceil(SrcRight) - 1], the first columns span at most 4,
+and the first rows, clamped likewise, span at most 1. Otherwise the quad is
+split into as many footprints as it needs, at most PPC, and each footprint
+takes one clock. At four pixels per clock a quad fits for any rotation up to
+19 degrees at 1:1, and for horizontal minification up to 4:3.
 
 Unpack
 ~~~~~~
@@ -740,6 +963,245 @@ Elsewhere FP16 specials follow the rules above: a light address reads entry
 to a non-finite entry. F never produces a special value.
 
 Features specified here and not built yet are listed in the known issues.
+
+Temporal noise reduction
+------------------------
+
+With ``TnrEn`` set (large build only), every drained pixel also goes to the
+TNR unit, which filters the composed frame against the previous TNR frame and
+writes two more surfaces: the TNR frame, in ``TnrOutFormat`` at the
+``TnrOutPlane`` fields, and the alpha surface at ``AlphaAddr``. The next job
+of a sequence normally passes this job's TNR frame and alpha surface as its
+``PrevPlane0Addr`` and ``PrevAlphaAddr``. The main output is written as
+without TNR.
+
+Input and surfaces
+~~~~~~~~~~~~~~~~~~
+
+TNR works on the whole output image, W = ``OutImgWidth`` + 1 by
+H = ``OutImgHeight`` + 1, which is why it requires the target to equal the
+image. Its input at pixel (x, y) is the R, G and B value of the stage named by
+``TnrSrcSel``. Those stages still carry FP16 (OCSC0, the OETF and OCSC1 are in
+bypass), and TNR turns each value v into a 16-bit code: NaN and negative
+values give 0, values of 1.0 and above give 65535, and otherwise the code is
+v x 65535 rounded to nearest, ties to even (0.5 gives 32768). Alpha is not
+used.
+
+Channel 1 (G, or Y) is the luma channel, and channels 0 and 2 (R and B, or
+V and U) are chroma channels: each uses the luma or chroma parameters below.
+
+=================== ==============================================================
+surface             layout
+=================== ==============================================================
+TNR frame           ``TnrOutFormat``, one of A8B8G8R8, A8R8G8B8, B8G8R8A8,
+                    R8G8B8A8 or A2R10G10B10, plane 0 at ``TnrOutPlane0Addr``
+                    with ``TnrOutPlane0Pitch``; alpha is written as all ones
+previous frame      same format, at ``PrevPlane0Addr`` with ``PrevPlane0Pitch``
+alpha               16 bits per pixel, little-endian, at ``AlphaAddr`` with
+                    ``AlphaPitch``; bits 10:0 hold the alpha as U1.10 (0 to
+                    1024), bits 15:11 are zero
+previous alpha      same layout at ``PrevAlphaAddr`` with ``AlphaPitch``; bits
+                    15:11 are ignored
+apron scratch       ``8 x ApronPitch`` bytes at ``ApronAddr`` (see "Tiles, lag and apron")
+=================== ==============================================================
+
+The previous frame is unpacked like a slot of the same format, with
+``TnrBitDepthUpConvMode`` in place of the slot's ``BitDepthUpConvMode``
+(mode 0 replicates, since the formats are RGB). With replication an n-bit
+code k reads back as the 16-bit code whose rounding to n bits gives k again.
+
+Outside the image, the current frame, the previous frame and the previous
+alpha take the value of the nearest pixel inside (edge replication). Below,
+C_c(x, y) is channel c of the current input code, P_c(x, y) the unpacked
+previous code, PA(x, y) the previous alpha, and ``>>`` an arithmetic shift.
+
+Rounding
+~~~~~~~~
+
+ROUND(t, k) below is t / 2^k rounded to an integer by the rule that the step
+names, one of three:
+
+* TRUNC(t, k) rounds toward zero;
+* AFZ(t, k) rounds to nearest, ties away from zero;
+* RNE(t, k) rounds to nearest, ties to even.
+
+``TnrAlphaRoundMode`` 0 uses TRUNC for the alpha calculation (steps 2 and 4)
+and AFZ for the temporal blend (step 8); mode 1 uses AFZ and RNE.
+``TnrBetaRoundMode`` picks the same pairs for the beta calculation (step 5)
+and the spatial blend (step 7).
+
+Per-pixel steps
+~~~~~~~~~~~~~~~
+
+Every pixel (x, y) of the image goes through these steps. Fields are the TNR
+section's integers (U1.10 values run from 0 to 2047, 1024 meaning 1.0).
+
+1. **SAD.** For each of the nine offsets (i, j) with i, j in {-1, 0, 1},
+   d_c = abs((C_c(x+i, y+j) >> 4) - (P_c(x+i, y+j) >> 4)), a 12-bit
+   difference.
+   With wL = ``SadWeightLuma`` and wC = (32 - wL) >> 1 (0 when wL > 32), the
+   weighted SAD is S = sum over the nine offsets of wL d_1 + wC (d_0 + d_2),
+   and m = min(4095, (S x ``SadMultipler``) >> 8).
+
+2. **Alpha LUT.** With k = m >> 9 and f = m mod 512, and L_n the low 11 bits
+   of ``AlphaLutValue[n]``, a0 = L_k + ROUND((L_(k+1) - L_k) f, 9), with the
+   alpha calculation rounding, then a0 = min(a0, 1024).
+
+3. **Clamp and cap.** For the luma channel, b = min(max(a0, ``AlphaMinLuma``),
+   ``AlphaMaxLuma``) when ``AlphaClip`` is set, else a0; then b = min(b, 1024).
+   With ``AlphaTempRestrict`` set, e = min(b, PA(x, y) + ``AlphaTempIncCap``),
+   else e = b. The chroma channels do the same with ``AlphaMinChroma`` and
+   ``AlphaMaxChroma``, giving their own e. The luma e is the value written to
+   the alpha surface at (x, y).
+
+4. **IIR scale.** alpha = min(1024, ROUND(e x ``AlphaScaleIir``, 10)), with the
+   alpha calculation rounding, per luma and chroma.
+
+5. **Beta.** beta = ``BetaMax`` if alpha >= ``BetaX1``; otherwise ``BetaMin`` if
+   alpha <= ``BetaX2``; otherwise ``BetaMax`` - ROUND((``BetaX1`` - alpha) x
+   ``BetaCalcStep``, 5) with the beta calculation rounding, clamped to
+   [0, 1024]. Beta is also limited to 1024 in the first two cases.
+
+6. **Bilateral filter.** See the next section; it gives F_c from the 5x5
+   neighbourhood of C_c.
+
+7. **Spatial blend.** With ``BetaBlend`` set,
+   s_c = C_c(x, y) + ROUND(beta (F_c - C_c(x, y)), 10) with the spatial blend
+   rounding; otherwise s_c = C_c(x, y).
+
+8. **Temporal blend.** With ``AlphaBlend`` set,
+   o_c = s_c + ROUND(alpha (P_c(x, y) - s_c), 10) with the temporal blend
+   rounding; otherwise o_c = s_c. The results stay in [0, 65535].
+
+9. **Output.** Each o_c becomes an n-bit code (n = 8, or 10 for A2R10G10B10)
+   as round(o_c (2^n - 1) / 65535), computed exactly: ``TnrOutGRoundMode`` 0
+   truncates, and 1 and 2 round to nearest (these never meet a tie, since
+   65535 is odd). Mode 3 (stochastic) is not available for TNR.
+
+Steps 2 to 5 use the luma values for channel 1 and the chroma values for
+channels 0 and 2.
+
+Bilateral filter
+~~~~~~~~~~~~~~~~
+
+The filter of channel c at (x, y) weighs the 25 values v = C_c(x+i, y+j),
+i and j from -2 to 2, with the table of the channel's class (luma c0 to c5 in
+``BilateralDomainCoeffTable`` bytes 0 to 5, chroma in bytes 6 to 11; range
+tables and shifts likewise). The domain coefficient is picked by distance:
+
+.. code-block:: text
+
+   c5 c4 c3 c4 c5
+   c4 c2 c1 c2 c4
+   c3 c1 c0 c1 c3
+   c4 c2 c1 c2 c4
+   c5 c4 c3 c4 c5
+
+This is the symmetric form, coefficient index by i^2 + j^2 (0, 1, 2, 4, 5, 8
+give c0 to c5). The reference's drawing differs in three corners; we use the
+symmetric one.
+
+* Domain weight D = the coefficient when ``BilateralDomain`` is set, else 256.
+* Range weight R = table[min(63, abs((v >> 4) - (C_c(x, y) >> 4)) >> shift)]
+  when ``BilateralRange`` is set, else 256, with the 64-entry range table
+  and ``BilateralRange*Shift`` of the class.
+* Tap weight w = (D x R) >> 8, from 0 to 256.
+
+With Wsum = sum of w (at most 6,400) and Ssum = sum of w v, F_c = C_c(x, y)
+when Wsum is 0. Otherwise F_c = min(65535, (Ssum x r1 + 2^(23+e)) >> (24+e)),
+where r1 approximates 2^24 / (Wsum / 2^e) by a 128-entry table and one
+Newton step, exactly as follows:
+
+* e = floor(log2 Wsum), from 0 to 12, and n = Wsum << (12 - e), from 4096
+  to 8191;
+* i = (n >> 5) mod 128 and r0 = T[i] = floor((2^25 + b) / (2 b)) with
+  b = 257 + 2 i (so T[0] = 65281 and T[127] = 32832);
+* d = 2^29 - n r0, then r1 = (r0 (d >> 10)) >> 10.
+
+r1 never exceeds 2^24 and is low by at most 1.8e-5 relative, so F_c can fall
+one 16-bit code below the rounded weighted mean. For example, Wsum = 1 gives
+n = 4096, i = 0, r0 = 65281, d = 269,479,936 and r1 = 16,776,961, so a lone
+weight on the value 65535 gives F_c = 65534.
+
+Tiles, lag and apron
+~~~~~~~~~~~~~~~~~~~~
+
+TNR handles the image in the tiles of the composition but lags them by two
+pixels, because a 5x5 window needs pixels of the tiles to the right and
+below. For tile (tx, ty) it produces the pixels with
+max(0, tx - 2) <= x < tx + 62 and max(0, ty - 2) <= y < ty + 30; a tile at
+the right edge of the image extends its columns to W and one at the bottom
+extends its rows to H. Each pixel of the image is produced exactly once.
+
+The two columns on the left come from the four columns of the previous tile
+kept on chip. The rows above come from the apron scratch surface: every tile
+that has a tile below it (ty + 32 < H) writes its composed input of rows
+ty + 28 to ty + 31 and columns tx - 4 to tx + 63 there, and the tile below
+reads them back. Apron row r (0 to 3) of tile (tx, ty), with tile row
+q = ty / 32 and tile column t = tx / 64, lives at
+
+``ApronAddr + (4 (q mod 2) + r) x ApronPitch + 544 t + 8 k``
+
+for k = 0 to 67, pixel k holding column tx - 4 + k as R, G, B 16-bit codes
+at bytes 0, 2 and 4 and zero at bytes 6 and 7. Pixels whose column lies
+outside [0, W) are not written. ``ApronPitch`` must hold 544 bytes per tile
+column, and the scratch surface takes 8 x ``ApronPitch`` bytes. The tile below
+reads the 17 words of each of its four apron rows (also those never written,
+whose contents it ignores) only once every write of the TNR client up to the
+last apron write of that tile has its B response, or has been dropped by an
+abort or error.
+
+Reads, writes and their order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+TNR reads the previous frame, the previous alpha and the apron through their
+own read IDs (see "AXI IDs"). It reads only 32-byte words that hold pixels
+of the image (rows 0 to H - 1, words holding columns 0 to W - 1) and words of
+the apron scratch surface. The TNR frame and apron writes go through the write
+DMA's TNR client and the alpha surface through its alpha client, arbitrated
+with the output client by the weights ``WeightOut``, ``WeightTnr`` and
+``WeightAlpha``. TNR writes each byte of the TNR frame and alpha surface
+exactly once; pixels outside the image are never written. The order of
+writes across the output, TNR frame, alpha and apron surfaces is free. The
+surfaces of one job must not overlap one another or any source, and the
+result is undefined otherwise.
+
+Abort, errors and reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An error response on a TNR read ends the job in bus error (READ_BUS); the
+data is used as if valid. Abort and errors take the common path: tiles
+already started reach TNR, TNR processes them, and its writes that have not
+been issued are dropped, which also releases any apron read waiting for
+them. The job completes once TNR holds no tile and no TNR read or write is
+outstanding, so the next job always starts. After an abort or error the TNR
+frame, alpha and apron surfaces are undefined. Reset clears all TNR state.
+
+TNR checks
+~~~~~~~~~~
+
+These job-level checks apply when ``TnrEn`` is set, besides the ones above.
+
+============= ===================================================================
+code          rule
+============= ===================================================================
+FEATURE       the build has TNR
+TNR_CONFIG    target equal to the output image, ``SubFrameEn`` clear, no output
+              flip or transpose
+FORMAT        ``TnrOutFormat`` is one of the five formats of the surface table
+RESERVED_ENUM ``TnrSrcSel`` is not a reserved hub code and
+              ``TnrBitDepthUpConvMode`` is not 3
+FEATURE       ``TnrOutGRoundMode`` is not 3, and ``AlphaSmooth``,
+              ``AlphaFastRecoverLutEn``, ``LegacyModeEn`` and ``PowerSave8BEn``
+              are clear
+ALIGNMENT     TNR frame, previous frame, alpha and apron addresses and pitches
+              are multiples of 32 bytes; the TNR frame and previous pitches
+              hold 4 W bytes, the alpha pitch 2 W, the apron pitch
+              544 x ceil(W / 64)
+============= ===================================================================
+
+A rotated camera in a TNR job is turned by its slot's own ``SlotFlipX``,
+``SlotFlipY`` and ``SlotTranspose``.
 
 Performance
 -----------
