@@ -23,7 +23,7 @@ module afl_fe_cfg_check
     output logic                       slot_valid
 );
 
-  localparam int unsigned Codes = 18;
+  localparam int unsigned Codes = 19;
   localparam int unsigned CodeW = $clog2(Codes);
   localparam logic [7:0] FirstCode = 8'h10;
   localparam int unsigned StageCount = 5;
@@ -48,6 +48,7 @@ module afl_fe_cfg_check
   logic [COORD_W:0] out_h1_q;
   logic tnr_on_q;
   logic job_enum_q;
+  logic job_color_q;
   logic target_order_q;
   logic sub_order_q;
   logic sub_outside_q;
@@ -82,7 +83,10 @@ module afl_fe_cfg_check
         desc.out.hub.outg_src
     ) || (HAS_TNR && desc.tnr.ctrl.enable && (outhub_reserved(
         desc.out.hub.tnr_src
-    ) || desc.tnr.out.bit_pad_mode == BIT_PAD_RESERVED));
+    ) || desc.tnr.out.bit_pad_mode == BIT_PAD_RESERVED)) ||
+        (desc.out.ctrl.oetf_en && desc.out.oetf.lut_mode > 2'd1);
+    job_color_q <= (desc.out.ctrl.ocsc1_en && !desc.out.ctrl.oetf_en) ||
+        (desc.out.fmt.pixel_format == FMT_FP16_RGBA && desc.out.hub.outg_src != OUTHUB_OCSC0);
     target_order_q <= rect_out_of_order(target);
     sub_order_q <= desc.out.ctrl.subframe_en && rect_out_of_order(subframe);
     sub_outside_q <= desc.out.ctrl.subframe_en &&
@@ -140,6 +144,7 @@ module afl_fe_cfg_check
         (tnr_shape_q || (COORD_W + 1)'(target.right) != out_w1_q ||
          (COORD_W + 1)'(target.bottom) != out_h1_q);
     err[bit_of(ERR_CLEAR_RECT)] = |clear_bad_q;
+    err[bit_of(ERR_COLOR_CHAIN)] = job_color_q;
     for (int unsigned p = 0; p < PLANES; p++) begin
       if (2'(p) < out_fmt_q.planes &&
           (desc.out.plane_addr[p][4:0] != '0 || desc.out.plane_pitch[p][4:0] != '0 ||
@@ -182,6 +187,7 @@ module afl_fe_cfg_check
   logic dst_order2_q;
   logic shape2_q;
   logic feature2_q;
+  logic color2_q;
   logic step2_q;
   logic conv2_q;
   logic [COORD_W-1:0] chroma_w2;
@@ -243,13 +249,22 @@ module afl_fe_cfg_check
         slot1_q.ctrl.filter_mode == FILTER_RESERVED || slot1_q.ctrl.fp16_mode == FP16_RESERVED ||
         slot1_q.ctrl.bit_pad_mode == BIT_PAD_RESERVED || slot1_q.blend.src_fact_c > SRC_FACT_C_ZERO ||
         slot1_q.blend.dst_fact_c > DST_FACT_C_ONE || slot1_q.blend.src_fact_a > SRC_FACT_A_ZERO ||
-        slot1_q.blend.dst_fact_a > DST_FACT_A_ONE;
+        slot1_q.blend.dst_fact_a > DST_FACT_A_ONE ||
+        (slot1_q.ctrl.eotf_en && slot1_q.eotf.lut_mode > 2'd1) ||
+        (slot1_q.ctrl.fitp_lut_en && slot1_q.fitp.tfsel == 2'd3) ||
+        (slot1_q.ctrl.bitp_lut_en && slot1_q.bitp.tfsel == 2'd3);
+    color2_q <= ((slot1_q.ctrl.fitp_csc1_en || slot1_q.ctrl.tone_map_en ||
+                  slot1_q.ctrl.bitp_csc0_en || slot1_q.ctrl.bitp_lut_en) &&
+                 !slot1_q.ctrl.fitp_lut_en) ||
+        (slot1_q.ctrl.fitp_lut_en && !slot1_q.ctrl.bitp_lut_en);
     src_order2_q <= slot1_q.src_rect.left >= slot1_q.src_rect.right ||
         slot1_q.src_rect.top >= slot1_q.src_rect.bottom;
     dst_order2_q <= rect_out_of_order(slot1_q.dst_rect);
     shape2_q <= slot1_q.fmt.line_shape > LINE_256X1;
     feature2_q <= 32'(stage_slot_q[0]) >= NUM_SLOTS ||
-        (!HAS_MESH && slot1_q.ctrl.geo_mode == GEO_MESH);
+        (!HAS_MESH && slot1_q.ctrl.geo_mode == GEO_MESH) ||
+        (slot1_q.ctrl.fitp_lut_en && slot1_q.fitp.tfsel == 2'd2) ||
+        (slot1_q.ctrl.bitp_lut_en && slot1_q.bitp.tfsel == 2'd2);
     step2_q <= slot1_q.ctrl.geo_mode == GEO_SCALE &&
         (slot1_q.step_x == '0 || slot1_q.step_x > STEP_MAX ||
          slot1_q.step_y == '0 || slot1_q.step_y > STEP_MAX);
@@ -322,6 +337,7 @@ module afl_fe_cfg_check
     err[bit_of(ERR_FEATURE)] = feature2_q;
     err[bit_of(ERR_SCALE_STEP)] = step2_q;
     err[bit_of(ERR_CONV_RATIO)] = conv2_q;
+    err[bit_of(ERR_COLOR_CHAIN)] = color2_q;
     err[bit_of(ERR_MESH_CONFIG)] = mesh2_q &&
         (mesh_regions_bad2_q || (COORD_W + 3)'(slot2_q.ldc.map_pitch) <
          (COORD_W + 3)'(mesh_cells2_q[0]) + (COORD_W + 3)'(mesh_cells2_q[1]) +

@@ -3,7 +3,9 @@
 // Walks the job's table list (per slot EOTF, tone and scaler tables, then the
 // job's OETF, FITP and BITP curves), asks the reader to fetch every enabled
 // table, and writes the returned beats on the table bus one 8-byte word per
-// cycle. A curve is four header words followed by its entries.
+// cycle. A curve is four header words followed by its entries. An abort or a
+// read error cancels the load: no further read is asked for, and the beats
+// still to come are drained without being written.
 module afl_fe_table_loader
   import afl_pkg::*;
   import afl_fe_pkg::*;
@@ -15,6 +17,7 @@ module afl_fe_table_loader
     input  afl_desc_t                               desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                    start,
+    input  logic                                    cancel,
     output logic                                    busy,
     // Reader
     output logic                                    cmd_valid,
@@ -85,7 +88,7 @@ module afl_fe_table_loader
     bitp_any = 1'b0;
     for (int unsigned s = 0; s < DESC_SLOTS; s++) begin
       if (s < NUM_SLOTS && desc.slot[s].ctrl.enable) begin
-        enable[3*s] = desc.slot[s].ctrl.eotf_en && desc.slot[s].eotf.lut_mode == 2'd0;
+        enable[3*s] = desc.slot[s].ctrl.eotf_en;
         enable[3*s+1] = desc.slot[s].ctrl.tone_map_en;
         enable[3*s+2] = desc.slot[s].ctrl.geo_mode == GEO_SCALE &&
             (desc.slot[s].sclr.length_x != FILTER_1TAP || desc.slot[s].sclr.length_y != FILTER_1TAP);
@@ -151,6 +154,9 @@ module afl_fe_table_loader
     end else if (start) begin
       walking_q   <= 1'b1;
       entry_q     <= '0;
+      cmd_valid_q <= 1'b0;
+    end else if (cancel) begin
+      walking_q   <= 1'b0;
       cmd_valid_q <= 1'b0;
     end else if (cmd_valid_q) begin
       if (cmd_ready) begin
@@ -235,11 +241,24 @@ module afl_fe_table_loader
     endcase
   end
 
+  // Cancelled loads write nothing more until the next start
+  logic dropping_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropping_q <= 1'b0;
+    end else if (start) begin
+      dropping_q <= 1'b0;
+    end else if (cancel) begin
+      dropping_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tbl.valid <= 1'b0;
     end else begin
-      tbl.valid <= beat_valid_q && {1'b0, word} < word_limit;
+      tbl.valid <= beat_valid_q && {1'b0, word} < word_limit && !dropping_q && !cancel;
     end
   end
 

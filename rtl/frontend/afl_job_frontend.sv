@@ -207,6 +207,7 @@ module afl_job_frontend
       .rst_n      (rst_n),
       .desc       (pending),
       .start      (tables_start),
+      .cancel     (abort || reader_err),
       .busy       (tables_busy),
       .cmd_valid  (table_cmd_valid),
       .cmd_ready  (fetch_ready),

@@ -25,10 +25,10 @@ module afl_in_color_chk (
       quad_out_data
   ));
 
-  // Stages not built report nothing
-  a_no_warning :
+  // Warnings are one-cycle pulses with a known value
+  a_warning_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      warn_fitp_csc0 == '0 && warn_bitp_csc1 == '0);
+      !$isunknown(warn_fitp_csc0) && !$isunknown(warn_bitp_csc1));
 
   // Items leave in order, so outputs never outnumber inputs
   int accepted;

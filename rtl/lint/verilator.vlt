@@ -7,3 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
 
 // The package names every layout constant; some are used only by testbenches.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/afl_pkg.sv"
+
+// The FP16 block latencies are also read by the blocks' unit tests.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/fp16/afl_fp16_pkg.sv"

@@ -104,23 +104,33 @@ module afl_out_color
   afl_drain_t oetf_item;
   afl_drain_t ocsc1_item;
 
+  afl_fp16_warn_t ocsc0_warn;
+  logic [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0] oetf_code;
+
   afl_out_ocsc0 u_ocsc0 (
-      .clk     (clk),
-      .en      (en),
-      .enable  (out_cfg.ctrl.ocsc0_en),
-      .matrix  (out_cfg.ocsc0),
-      .in_item (in_item),
-      .out_item(ocsc0_item)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (en),
+      .enable   (out_cfg.ctrl.ocsc0_en),
+      .matrix   (out_cfg.ocsc0),
+      .fp16_mode(out_cfg.ctrl.fp16_mode),
+      .in_valid (in_valid),
+      .in_item  (in_item),
+      .out_item (ocsc0_item),
+      .warn     (ocsc0_warn)
   );
 
   afl_out_oetf u_oetf (
       .clk     (clk),
+      .rst_n   (rst_n),
       .en      (en),
       .enable  (out_cfg.ctrl.oetf_en),
       .oetf_cfg(out_cfg.oetf),
+      .norm    (out_cfg.oetf_fp_norm),
       .tbl     (tbl),
       .in_item (ocsc0_item),
-      .out_item(oetf_item)
+      .out_item(oetf_item),
+      .out_code(oetf_code)
   );
 
   afl_out_ocsc1 u_ocsc1 (
@@ -129,6 +139,7 @@ module afl_out_color
       .enable  (out_cfg.ctrl.ocsc1_en),
       .matrix  (out_cfg.ocsc1),
       .in_item (oetf_item),
+      .in_code (oetf_code),
       .out_item(ocsc1_item)
   );
 
@@ -188,11 +199,29 @@ module afl_out_color
   assign out_rgb = hub_select(out_cfg.hub.outg_src, ocsc0_rgb_aligned, oetf_rgb_aligned, ocsc1_rgb);
   assign tap_rgb = hub_select(out_cfg.hub.tnr_src, ocsc0_rgb_aligned, oetf_rgb_aligned, ocsc1_rgb);
 
+  // Codes reach the formatter from the OETF on; OCSC0 gives FP16
+  logic hub_fixed;
+  logic hub_fixed_q;
+  afl_out_rgb_t clamped_rgb;
+
+  assign hub_fixed = out_cfg.ctrl.oetf_en && out_cfg.hub.outg_src != OUTHUB_OCSC0;
+
+  afl_out_clamp u_clamp (
+      .clk      (clk),
+      .en       (en),
+      .enable   (out_cfg.ctrl.clamp_en),
+      .fp16_out (wide),
+      .fixed    (hub_fixed),
+      .limits   (out_cfg.clamp),
+      .in_value (out_rgb),
+      .out_value(clamped_rgb)
+  );
+
   always_comb begin
     hub_item = ocsc1_item;
     for (int k = 0; k < PPC; k++) begin
       for (int c = 0; c < 3; c++) begin
-        hub_item.pixel[k].color[c] = out_rgb[k][c];
+        hub_item.pixel[k].color[c] = clamped_rgb[k][c];
       end
     end
   end
@@ -200,6 +229,7 @@ module afl_out_color
   always_ff @(posedge clk) begin
     if (en) begin
       hub_q <= hub_item;
+      hub_fixed_q <= hub_fixed;
       tap_rgb_q <= tap_rgb;
     end
   end
@@ -236,6 +266,7 @@ module afl_out_color
           .clk       (clk),
           .en        (en),
           .value     (hub_q.pixel[k].color[c]),
+          .fixed     (c != ALPHA && hub_fixed_q),
           .depth     (c == ALPHA ? alpha_depth : color_depth),
           .round_mode(out_cfg.ctrl.round_mode),
           .fp16_mode (out_cfg.ctrl.fp16_mode),
@@ -285,7 +316,7 @@ module afl_out_color
   end
 
   assign status.warn_output = warn_q;
-  assign status.warn_ocsc0  = '0;
+  assign status.warn_ocsc0  = ocsc0_warn;
 
   // Addresses
   logic [PPC-1:0][ADDR_W-1:0] lane_addr;

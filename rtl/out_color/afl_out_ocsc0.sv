@@ -1,30 +1,98 @@
-// OCSC0, the 3x4 output matrix on FP16 RGB (S5.16 coefficients). The matrix math is not built
-// yet, so the stage passes its input through with the stage's full latency
-// and the configuration check keeps it disabled.
+// OCSC0, the 3x4 output matrix on the drained FP16 colors, with the output's
+// FP16 special-value handling and the OCSC0 warnings of the pixels drained
 module afl_out_ocsc0
   import afl_pkg::*;
   import afl_out_pkg::*;
+  import afl_color_pkg::*;
 (
-    input  logic       clk,
-    input  logic       en,
-    // The stage is in bypass until its arithmetic is built
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       enable,
-    input  afl_mat34_t matrix,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  afl_drain_t in_item,
-    output afl_drain_t out_item
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           en,
+    input  logic           enable,
+    input  afl_mat34_t     matrix,
+    input  afl_fp16_mode_e fp16_mode,
+    input  logic           in_valid,
+    input  afl_drain_t     in_item,
+    output afl_drain_t     out_item,
+    output afl_fp16_warn_t warn
 );
 
-  // Bypass path
+  // Matrix per lane; a bypassed item leaves with its own values
+  afl_drain_t item_q;
+  logic enable_q;
+  logic valid_q;
+  logic [PPC-1:0][2:0][31:0] result;
+
+  for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
+    logic [2:0][31:0] widened;
+
+    for (genvar c = 0; c < 3; c++) begin : g_channel
+      assign widened[c] = fp16_to_fp32(in_item.pixel[lane].color[c]);
+    end
+
+    afl_mat34_float #(
+        .OUT_FP16(1'b1)
+    ) u_matrix (
+        .clk      (clk),
+        .en       (en),
+        .enable   (enable),
+        .matrix   (matrix),
+        .in_value (widened),
+        .out_value(result[lane])
+    );
+  end
+
   afl_out_delay #(
-      .WIDTH ($bits(afl_drain_t)),
-      .STAGES(OCSC0_LATENCY)
-  ) u_bypass (
+      .WIDTH ($bits(afl_drain_t) + 2),
+      .STAGES(MAT_FLOAT_LATENCY)
+  ) u_item (
       .clk     (clk),
       .en      (en),
-      .in_data (in_item),
-      .out_data(out_item)
+      .in_data ({in_item, enable, in_valid}),
+      .out_data({item_q, enable_q, valid_q})
   );
+
+  // Handling and warnings, one stage
+  afl_fp16_warn_t seen;
+
+  always_comb begin
+    seen = '0;
+    for (int lane = 0; lane < PPC; lane++) begin
+      for (int c = 0; c < 3; c++) begin
+        logic [15:0] value;
+        value = result[lane][c][15:0];
+        if (valid_q && enable_q && item_q.pos.lanes[lane] && value[14:10] == '1) begin
+          if (value[9:0] != '0) begin
+            seen.nan = 1'b1;
+          end else if (value[15]) begin
+            seen.neg_inf = 1'b1;
+          end else begin
+            seen.pos_inf = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      out_item <= item_q;
+      if (enable_q) begin
+        for (int lane = 0; lane < PPC; lane++) begin
+          for (int c = 0; c < 3; c++) begin
+            out_item.pixel[lane].color[c] <= fp16_handle(result[lane][c][15:0], fp16_mode);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      warn <= '0;
+    end else begin
+      warn <= en ? seen : '0;
+    end
+  end
 
 endmodule

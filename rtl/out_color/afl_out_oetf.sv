@@ -1,31 +1,144 @@
-// OETF lane: the output transfer curve from the TABLE_OETF entries. The
-// curve lookup is not built yet, so the stage passes its input through with
-// the stage's full latency and the configuration check keeps it disabled.
+// OETF lane: the output transfer curve, from the FP16 OCSC0 result to 16-bit
+// codes (negative with mirroring). Small values are first set to zero by the
+// noise threshold. The codes go on to OCSC1 at full width; the item carries
+// them clamped to [0, 65535].
 module afl_out_oetf
   import afl_pkg::*;
   import afl_out_pkg::*;
+  import afl_color_pkg::*;
 (
-    input  logic              clk,
-    input  logic              en,
-    // The stage is in bypass until its arithmetic is built
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     en,
+    input  logic                                     enable,
+    // Only the LUT settings and the threshold are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic              enable,
-    input  afl_oetf_cfg_t     oetf_cfg,
-           afl_tbl_wr_if.sink tbl,
+    input  afl_oetf_cfg_t                            oetf_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  afl_drain_t        in_item,
-    output afl_drain_t        out_item
+    input  logic          [31:0]                     norm,
+           afl_tbl_wr_if.sink                        tbl,
+    input  afl_drain_t                               in_item,
+    output afl_drain_t                               out_item,
+    output logic          [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0] out_code
 );
 
-  // Bypass path
+  // T 2^-13 as an FP16 magnitude; T has at most six bits, so it is exact
+  function automatic logic [14:0] threshold_fp16(input logic [5:0] t);
+    logic [14:0] pattern;
+    pattern = '0;
+    for (int p = 0; p < 6; p++) begin
+      if (t[p]) begin
+        pattern = {5'(p + 2), 10'((16'(t) << (10 - p)) & 16'h03FF)};
+      end
+    end
+    return pattern;
+  endfunction
+
+  // Stage 1: threshold and widening
+  logic [PPC-1:0][2:0][31:0] light_q;
+  afl_lut_set_t lut_set_q;
+  logic [14:0] threshold;
+
+  assign threshold = threshold_fp16(oetf_cfg.noise_threshold);
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int lane = 0; lane < PPC; lane++) begin
+        for (int c = 0; c < 3; c++) begin
+          logic [15:0] value;
+          value = in_item.pixel[lane].color[c];
+          light_q[lane][c] <= value[14:0] < threshold ? '0 : fp16_to_fp32(value);
+        end
+      end
+      lut_set_q <= '0;
+      lut_set_q.mirror <= oetf_cfg.mirror;
+      lut_set_q.interp <= oetf_cfg.interp;
+      lut_set_q.direct <= oetf_cfg.lut_mode == 2'd1;
+      lut_set_q.direct_round <= oetf_cfg.direct_round;
+      lut_set_q.last <= 11'd512;
+      lut_set_q.norm <= norm;
+    end
+  end
+
+  // Curve and lanes
+  afl_curve_hdr_t [2:0] header;
+  logic [PPC-1:0][2:0][5:0] even_addr;
+  logic [PPC-1:0][2:0][5:0] odd_addr;
+  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] even_word;
+  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] odd_word;
+  logic [PPC-1:0][2:0][ENTRY_W-1:0] end_entry;
+  // Codes are 17-bit signed at most.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PPC-1:0][2:0][31:0] looked_up;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  afl_lut_table #(
+      .TABLE    (TABLE_OETF),
+      .LANES    (PPC),
+      .INTERVALS(512)
+  ) u_table (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tbl      (tbl),
+      .header   (header),
+      .rd_en    (en),
+      .even_addr(even_addr),
+      .odd_addr (odd_addr),
+      .even_word(even_word),
+      .odd_word (odd_word),
+      .end_entry(end_entry)
+  );
+
+  for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
+    for (genvar c = 0; c < 3; c++) begin : g_channel
+      afl_lut_lane #(
+          .ADDR     (LUT_ADDR_LIGHT),
+          .RESULT   (LUT_RESULT_CODE),
+          .INTERVALS(512)
+      ) u_lane (
+          .clk      (clk),
+          .en       (en),
+          .in_value (light_q[lane][c]),
+          .set      (lut_set_q),
+          .header   (header[c]),
+          .even_addr(even_addr[lane][c]),
+          .odd_addr (odd_addr[lane][c]),
+          .even_word(even_word[lane][c]),
+          .odd_word (odd_word[lane][c]),
+          .end_entry(end_entry[lane][c]),
+          .out_value(looked_up[lane][c])
+      );
+    end
+  end
+
+  // Item beside the lanes, then the enable picks codes or the FP16 input
+  afl_drain_t item_q;
+  logic enable_q;
+
   afl_out_delay #(
-      .WIDTH ($bits(afl_drain_t)),
-      .STAGES(OETF_LATENCY)
-  ) u_bypass (
+      .WIDTH ($bits(afl_drain_t) + 1),
+      .STAGES(OETF_LATENCY - 1)
+  ) u_item (
       .clk     (clk),
       .en      (en),
-      .in_data (in_item),
-      .out_data(out_item)
+      .in_data ({in_item, enable}),
+      .out_data({item_q, enable_q})
   );
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      out_item <= item_q;
+      for (int lane = 0; lane < PPC; lane++) begin
+        for (int c = 0; c < 3; c++) begin
+          logic signed [afl_color_pkg::CODE_W-1:0] code;
+          code = afl_color_pkg::CODE_W'($signed(looked_up[lane][c]));
+          out_code[lane][c] <= enable_q ? code : afl_color_pkg::CODE_W'(item_q.pixel[lane].color[c]);
+          if (enable_q) begin
+            out_item.pixel[lane].color[c] <= code < 0 ? '0 : code > 65535 ? 16'hFFFF : 16'(code);
+          end
+        end
+      end
+    end
+  end
 
 endmodule

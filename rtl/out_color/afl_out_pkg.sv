@@ -3,9 +3,9 @@ package afl_out_pkg;
   import afl_pkg::*;
 
   // Stage latencies, fixed whether a stage is enabled or bypassed
-  localparam int unsigned OCSC0_LATENCY = 6;
-  localparam int unsigned OETF_LATENCY = 4;
-  localparam int unsigned OCSC1_LATENCY = 4;
+  localparam int unsigned OCSC0_LATENCY = 9;
+  localparam int unsigned OETF_LATENCY = 15;
+  localparam int unsigned OCSC1_LATENCY = 5;
   localparam int unsigned HUB_LATENCY = 1;
   localparam int unsigned QUANT_LATENCY = 3;
   localparam int unsigned PACK_LATENCY = 2;

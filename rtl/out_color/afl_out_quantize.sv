@@ -10,6 +10,7 @@ module afl_out_quantize
     input  logic                        clk,
     input  logic                        en,
     input  logic           [FP16_W-1:0] value,
+    input  logic                        fixed,       // value is a U0.16 code, not FP16
     input  afl_out_depth_e              depth,
     input  afl_round_e                  round_mode,
     input  afl_fp16_mode_e              fp16_mode,
@@ -78,8 +79,27 @@ module afl_out_quantize
     end
   end
 
+  // Codes: q2 = floor(2 c (2^n - 1) / 65535), exact for these widths. No code
+  // gives a tie, so the half bit alone decides both rounding modes.
+  logic [CODE_W+1:0] doubled;
+  logic [27:0] twice_product;
+
+  always_comb begin
+    case (depth)
+      DEPTH_10: twice_product = (28'(value) << 11) - (28'(value) << 1);
+      DEPTH_2:  twice_product = (28'(value) << 3) - (28'(value) << 1);
+      default:  twice_product = (28'(value) << 9) - (28'(value) << 1);
+    endcase
+    doubled = (CODE_W + 2)'((twice_product + (twice_product >> 16) + 28'd1) >> 16);
+  end
+
   // Stage 1
   logic [ScaleW-1:0] scale_q;
+  logic fixed_q;
+  // Twice a 10-bit code is below 2^11.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CODE_W+1:0] doubled_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   afl_out_depth_e depth_q;
   afl_round_e round_q;
   logic [FP16_W-1:0] fp16_q1;
@@ -88,12 +108,14 @@ module afl_out_quantize
   always_ff @(posedge clk) begin
     if (en) begin
       scale_q <= scale;
+      fixed_q <= fixed;
+      doubled_q <= doubled;
       depth_q <= depth;
       round_q <= round_mode;
       fp16_q1 <= fp16_handled;
-      warn_q.nan <= is_nan;
-      warn_q.neg_inf <= is_inf && sign;
-      warn_q.pos_inf <= is_inf && !sign;
+      warn_q.nan <= is_nan && !fixed;
+      warn_q.neg_inf <= is_inf && sign && !fixed;
+      warn_q.pos_inf <= is_inf && !sign && !fixed;
     end
   end
 
@@ -115,7 +137,8 @@ module afl_out_quantize
 
   always_ff @(posedge clk) begin
     if (en) begin
-      product_q <= shifted - ProductW'(scale_q);
+      product_q <= fixed_q ? {doubled_q[CODE_W:1], doubled_q[0], {(FracW - 1) {doubled_q[0]}}} :
+          shifted - ProductW'(scale_q);
       round_q2  <= round_q;
       fp16_q2   <= fp16_q1;
     end

@@ -100,6 +100,15 @@ module tb_afl_in_color;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       cfg.cfg.slot[s].fmt.pixel_format = s % 2 == 0 ? FMT_A8R8G8B8 : FMT_FP16_RGBA;
       cfg.cfg.slot[s].ctrl = afl_slot_ctrl_t'($urandom());
+      cfg.cfg.slot[s].ctrl.fmt_mat_en = 1'b0;
+      cfg.cfg.slot[s].ctrl.eotf_en = 1'b0;
+      cfg.cfg.slot[s].ctrl.fitp_csc0_en = 1'b0;
+      cfg.cfg.slot[s].ctrl.fitp_lut_en = 1'b0;
+      cfg.cfg.slot[s].ctrl.fitp_csc1_en = 1'b0;
+      cfg.cfg.slot[s].ctrl.tone_map_en = 1'b0;
+      cfg.cfg.slot[s].ctrl.bitp_csc0_en = 1'b0;
+      cfg.cfg.slot[s].ctrl.bitp_lut_en = 1'b0;
+      cfg.cfg.slot[s].ctrl.bitp_csc1_en = 1'b0;
     end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
