@@ -119,6 +119,7 @@ module afl_cache_addr
       for (int p = 0; p < PLANES; p++) begin
         if (in_req.plane == PLANE_W'(p)) surface_a <= cfg.surface_id[in_req.slot][p];
       end
+      meta_a.cups <= in_req.cups;
       meta_a.nofetch <= in_req.nofetch;
       meta_a.slot <= in_req.slot;
       meta_a.plane <= in_req.plane;

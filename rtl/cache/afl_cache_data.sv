@@ -207,6 +207,7 @@ module afl_cache_data
           end
         end
       end
+      data_c.cups <= meta_b.cups;
       data_c.nofetch <= meta_b.nofetch;
       data_c.slot <= meta_b.slot;
       data_c.plane <= meta_b.plane;

@@ -103,7 +103,7 @@ module afl_cache_fill_req
       word_1 <= WordW'(head.col) << words_log2(slot_cfg.fmt.line_shape);
       width_1 <= 17'(head.plane == '0 ? slot_cfg.luma_wpad : slot_cfg.chroma_wpad) + 1'b1;
       height_1 <= 17'(head.plane == '0 ? slot_cfg.luma_hpad : slot_cfg.chroma_hpad) + 1'b1;
-      bpp_1 <= bytes_per_pixel_log2(slot_cfg.fmt.pixel_format, head.plane);
+      bpp_1 <= sample_bytes_log2(slot_cfg.fmt.pixel_format, head.plane);
       shape_1 <= slot_cfg.fmt.line_shape;
       set_1 <= head.set;
       way_1 <= head.way;

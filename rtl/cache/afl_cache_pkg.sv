@@ -69,6 +69,7 @@ package afl_cache_pkg;
   } steer_t;
 
   typedef struct packed {
+    afl_cups_side_t      cups;
     logic                nofetch;
     logic [SLOT_W-1:0]   slot;
     logic [PLANE_W-1:0]  plane;
@@ -155,15 +156,25 @@ package afl_cache_pkg;
     return 2'd2;
   endfunction
 
-  // log2 of the bytes per pixel of one plane
-  function automatic bpp_log_t bytes_per_pixel_log2(input afl_format_e format,
-                                                    input logic [PLANE_W-1:0] plane);
+  // log2 of the bytes per sample (or chroma pair) of one plane
+  function automatic bpp_log_t sample_bytes_log2(input afl_format_e format,
+                                                 input logic [PLANE_W-1:0] plane);
     logic chroma_pair;
     chroma_pair = plane != '0 && !is_planar(format);
     if (format == FMT_FP16_RGBA) return 2'd3;
     if (is_rgb(format)) return 2'd2;
     if (is_yuv8(format)) return chroma_pair ? 2'd1 : 2'd0;
     return chroma_pair ? 2'd2 : 2'd1;
+  endfunction
+
+  // log2 of the bytes per footprint column. Chroma windows take four samples
+  // (two 4-byte pairs) per column, so one read covers 32 or 16 chroma samples.
+  function automatic bpp_log_t bytes_per_pixel_log2(input afl_format_e format,
+                                                    input logic [PLANE_W-1:0] plane);
+    bpp_log_t sample;
+    sample = sample_bytes_log2(format, plane);
+    if (plane == '0) return sample;
+    return sample == 2'd0 ? 2'd2 : 2'd3;
   endfunction
 
   // Some helpers read only part of the shape code

@@ -774,8 +774,25 @@ package afl_pkg;
     afl_box_t          tile_box;
   } afl_quad_t;
 
+  // Chroma upsampling of a YUV luma footprint: the kept chroma windows it
+  // uses and where its columns and rows sit in them
+  localparam int unsigned CUPS_LX_W = 9;
+  localparam int unsigned CUPS_LY_W = 8;
+
+  typedef struct packed {
+    logic                        top;        // window of the upper chroma rows
+    logic                        bottom;     // window five chroma rows further down
+    logic signed [CUPS_LX_W-1:0] luma_x;     // column 0, relative to the top window
+    logic signed [CUPS_LY_W-1:0] luma_y;     // row 0, relative to the top window
+    logic [2:0]                  col_first;  // window columns inside the clamp box
+    logic [2:0]                  col_last;
+    logic [2:0]                  row_first;  // window rows inside the clamp box
+    logic [2:0]                  row_last;
+  } afl_cups_side_t;
+
   // Footprint request: an 8x5 window of one plane, clamped to the box
   typedef struct packed {
+    afl_cups_side_t cups;
     logic nofetch;  // record only, no lookup and no data
     logic [SLOT_W-1:0] slot;
     logic [PLANE_W-1:0] plane;
@@ -788,6 +805,7 @@ package afl_pkg;
   // Footprint data: pixel (row r, column c) in bytes [8 x (8 r + c) +: bytes per pixel]
   typedef struct packed {
     logic [FP_DATA_W-1:0] data;
+    afl_cups_side_t       cups;
     logic                 nofetch;
     logic [SLOT_W-1:0]    slot;
     logic [PLANE_W-1:0]   plane;

@@ -112,7 +112,11 @@ module tb_afl_src_cache;
       int w = p == 0 ? width : (width + 1) / 2;
       int h = p == 0 ? height : (height + 1) / 2;
       int bpp_log = int'(bytes_per_pixel_log2(format, PLANE_W'(p)));
-      int row_bytes = ((w << bpp_log) + 31) / 32 * 32;
+      int sample_log = int'(sample_bytes_log2(format, PLANE_W'(p)));
+      int row_bytes;
+      // Chroma footprint columns hold several samples
+      w = ((w << sample_log) + (1 << bpp_log) - 1) >> bpp_log;
+      row_bytes = ((w << bpp_log) + 31) / 32 * 32;
       planes[slot][p].base = base + ADDR_W'(p) * ADDR_W'('h40_0000);
       planes[slot][p].pitch = 32'(row_bytes + 32 * pitch_pad);
       planes[slot][p].width = 17'(w);
