@@ -3,6 +3,7 @@ rtl/pkg/afl_pkg.sv
 rtl/common/fp16/afl_fp16_pkg.sv
 rtl/geom/afl_src_pkg.sv
 rtl/geom/afl_geom_pkg.sv
+rtl/unpack/afl_cups_pkg.sv
 rtl/cache/afl_cache_pkg.sv
 rtl/frontend/afl_fe_pkg.sv
 rtl/wr_dma/afl_wr_dma_pkg.sv
@@ -46,6 +47,7 @@ rtl/geom/afl_geom_fp.sv
 rtl/geom/afl_geom_setup.sv
 rtl/geom/afl_geom_walk.sv
 rtl/geom/afl_geom_warp.sv
+rtl/geom/afl_geom_planes.sv
 rtl/cache/afl_cache_addr.sv
 rtl/cache/afl_cache_data.sv
 rtl/cache/afl_cache_fill_buf.sv
@@ -57,6 +59,9 @@ rtl/cache/afl_src_cache.sv
 rtl/rd_dma/afl_rd_dma.sv
 rtl/rd_dma/afl_rd_tracker.sv
 rtl/unpack/afl_cups.sv
+rtl/unpack/afl_cups_plan.sv
+rtl/unpack/afl_cups_row.sv
+rtl/unpack/afl_cups_window.sv
 rtl/unpack/afl_unpack_cups.sv
 rtl/unpack/afl_unpack_fmt.sv
 rtl/resampler/afl_resampler.sv

@@ -303,6 +303,7 @@ module afl_geom_fp
       req.nofetch <= nofetch_3;
       req.slot <= item_3.pass.slot;
       req.plane <= '0;
+      req.cups <= '0;
       req.x <= saturate(window_x_3);
       req.y <= saturate(window_y_3);
       req.clamp <= fetch_3;

@@ -97,6 +97,7 @@ module afl_vpp_top
   afl_wr_client_if alpha_wr (.clk(clk));
 
   afl_stream_if #(.T(afl_pass_t)) pass_stream (.clk(clk));
+  afl_stream_if #(.T(afl_fp_req_t)) luma_req_stream (.clk(clk));
   afl_stream_if #(.T(afl_fp_req_t)) fp_req_stream (.clk(clk));
   afl_stream_if #(.T(afl_fp_data_t)) fp_data_stream (.clk(clk));
   afl_stream_if #(.T(afl_fp_comp_t)) fp_comp_stream (.clk(clk));
@@ -141,8 +142,17 @@ module afl_vpp_top
       .rst_n     (rst_n),
       .cfg       (cfg_bus),
       .pass_in   (pass_stream),
-      .fp_req_out(fp_req_stream),
+      .fp_req_out(luma_req_stream),
       .mesh_rd   (mesh_rd)
+  );
+
+  // Chroma window requests of YUV slots
+  afl_geom_planes u_planes (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg_bus),
+      .req_in (luma_req_stream),
+      .req_out(fp_req_stream)
   );
 
   // Surface cache

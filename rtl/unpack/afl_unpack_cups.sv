@@ -1,9 +1,10 @@
 // Unpack and chroma upsampler. Footprints from the surface cache are unpacked
-// to 16-bit components, pass the chroma upsampler (in bypass for single-plane
-// formats) and leave through a skid buffer. Items without data keep their
-// place and record.
+// to components, YUV luma footprints get their chroma from the kept chroma
+// windows, and everything leaves through a skid buffer in arrival order.
+// Chroma window reads only fill a kept window and leave no item behind.
 module afl_unpack_cups
   import afl_pkg::*;
+  import afl_cups_pkg::*;
 (
     input logic                clk,
     input logic                rst_n,
@@ -30,8 +31,9 @@ module afl_unpack_cups
 
   // Footprint input
   logic data_valid;
+  logic data_ready;
   afl_fp_data_t data;
-  logic enable;
+  logic window_read;
 
   afl_skid #(
       .WIDTH($bits(afl_fp_data_t))
@@ -42,42 +44,85 @@ module afl_unpack_cups
       .in_ready (fp_in_ready),
       .in_data  (fp_in_data),
       .out_valid(data_valid),
-      .out_ready(enable),
+      .out_ready(data_ready),
       .out_data (data)
   );
 
-  // Unpack
+  assign window_read = data.plane != '0;
+
+  // Kept chroma windows
+  afl_sample_t [CUPS_ENTRIES-1:0][CUPS_WIN_ROWS-1:0][CUPS_WIN_COLS-1:0] window_u;
+  afl_sample_t [CUPS_ENTRIES-1:0][CUPS_WIN_ROWS-1:0][CUPS_WIN_COLS-1:0] window_v;
+  afl_cups_win_t [CUPS_ENTRIES-1:0] window_bounds;
+
+  afl_cups_window u_window (
+      .clk   (clk),
+      .cfg   (cfg),
+      .write (data_valid && data_ready && window_read),
+      .in    (data),
+      .u     (window_u),
+      .v     (window_v),
+      .bounds(window_bounds)
+  );
+
+  // Unpack and upsampler plan
+  logic unpack_enable;
   logic unpacked_valid;
   afl_fp_comp_t unpacked;
+  afl_cups_plan_t plan;
+  afl_cups_plan_t plan_q;
+
+  assign data_ready = unpack_enable;
 
   afl_unpack_fmt u_fmt (
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg      (cfg),
-      .enable   (enable),
-      .in_valid (data_valid),
+      .enable   (unpack_enable),
+      .in_valid (data_valid && !window_read),
       .in       (data),
       .out_valid(unpacked_valid),
       .out      (unpacked),
       .warn     (status.warn_unpack)
   );
 
+  afl_cups_plan u_plan (
+      .cfg   (cfg),
+      .in    (data),
+      .bounds(window_bounds),
+      .plan  (plan)
+  );
+
+  always_ff @(posedge clk) begin
+    if (unpack_enable) begin
+      plan_q <= plan;
+    end
+  end
+
   // Chroma upsampler
   logic comp_valid;
   afl_fp_comp_t comp;
   logic comp_ready;
+  logic cups_enable;
+  logic cups_ready;
+
+  assign cups_enable   = !comp_valid || comp_ready;
+  assign unpack_enable = !unpacked_valid || cups_ready;
 
   afl_cups u_cups (
       .clk      (clk),
       .rst_n    (rst_n),
-      .enable   (enable),
+      .cfg      (cfg),
+      .enable   (cups_enable),
       .in_valid (unpacked_valid),
+      .in_ready (cups_ready),
       .in       (unpacked),
+      .plan     (plan_q),
+      .u        (window_u),
+      .v        (window_v),
       .out_valid(comp_valid),
       .out      (comp)
   );
-
-  assign enable = !comp_valid || comp_ready;
 
   // Component output
   afl_skid #(

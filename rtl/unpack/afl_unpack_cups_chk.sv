@@ -12,7 +12,7 @@ module afl_unpack_cups_chk
     input afl_fp_comp_t out_data
 );
 
-  localparam int unsigned Depth = 16;
+  localparam int unsigned Depth = 32;
   localparam int unsigned PtrW = $clog2(Depth);
 
   typedef struct packed {
@@ -23,11 +23,14 @@ module afl_unpack_cups_chk
   } tag_t;
 
   logic in_take;
+  logic in_item;
   logic out_take;
   tag_t in_tag;
   tag_t out_tag;
 
   assign in_take  = in_valid && in_ready;
+  // Chroma window reads fill a kept window and leave no item
+  assign in_item  = in_take && in_data.plane == '0;
   assign out_take = out_valid && out_ready;
   assign in_tag   = '{in_data.nofetch, in_data.slot, in_data.plane, in_data.rec};
   assign out_tag  = '{out_data.nofetch, out_data.slot, out_data.plane, out_data.rec};
@@ -44,14 +47,14 @@ module afl_unpack_cups_chk
       tail_q  <= '0;
       count_q <= '0;
     end else begin
-      if (in_take) begin
+      if (in_item) begin
         tags_q[tail_q] <= in_tag;
         tail_q <= tail_q + 1'b1;
       end
       if (out_take) begin
         head_q <= head_q + 1'b1;
       end
-      count_q <= count_q + (PtrW + 1)'(in_take) - (PtrW + 1)'(out_take);
+      count_q <= count_q + (PtrW + 1)'(in_item) - (PtrW + 1)'(out_take);
     end
   end
 
@@ -77,7 +80,7 @@ module afl_unpack_cups_chk
       out_take |-> count_q != 0 && out_tag == tags_q[head_q]);
 
   a_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> count_q < (PtrW + 1)'(Depth));
+  assert property (@(posedge clk) disable iff (!rst_n) in_item |-> count_q < (PtrW + 1)'(Depth));
 
   c_out_stall :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);

@@ -1,11 +1,12 @@
-// Unpack stage. Every pixel of the footprint is cut into R, G, B and A by the
-// slot's pixel format and widened to 16-bit codes by MSB replication or zero
+// Unpack stage. Every pixel of the footprint is cut into R, G, B and A (YUV
+// luma into G) by the slot's pixel format and widened to 16-bit codes by MSB replication or zero
 // padding; FP16 pixels keep their bits after the slot's special-value mode.
 // Inf and NaN inputs are reported as warnings for the pixels that the quad's
 // live lanes sample, which we read from the plan in the record.
 module afl_unpack_fmt
   import afl_pkg::*;
   import afl_src_pkg::*;
+  import afl_cups_pkg::*;
 (
     input logic           clk,
     input logic           rst_n,
@@ -13,7 +14,10 @@ module afl_unpack_fmt
 
     input logic         enable,
     input logic         in_valid,
+    // The upsampler side fields are read by the plan
+    /* verilator lint_off UNUSEDSIGNAL */
     input afl_fp_data_t in,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic           out_valid,
     output afl_fp_comp_t   out,
@@ -64,13 +68,17 @@ module afl_unpack_fmt
   afl_bit_pad_e pad_mode;
   afl_fp16_mode_e fp16_mode;
   logic replicate;
+  afl_cups_fmt_t yuv;
+  logic yuv_replicate;
   afl_fp16_warn_t seen;
 
   assign format = cfg.cfg.slot[in.slot].fmt.pixel_format;
   assign pad_mode = cfg.cfg.slot[in.slot].ctrl.bit_pad_mode;
   assign fp16_mode = cfg.cfg.slot[in.slot].ctrl.fp16_mode;
-  // The RGB formats here replicate in auto mode; YUV zero padding comes with plane extraction
+  // Auto mode replicates RGB and pads YUV
   assign replicate = pad_mode != BIT_PAD_ZERO;
+  assign yuv = cups_format(format);
+  assign yuv_replicate = pad_mode == BIT_PAD_MSB;
 
   // Footprint pixels under the filter taps of lanes that use source data
   // Only the lanes and the tap positions are read here
@@ -165,7 +173,13 @@ module afl_unpack_fmt
             pixel_warn[index].neg_inf |= fp16_inf(value[FP16_W-2:0]) && value[15];
           end
         end
-        default: ;
+        default: begin
+          if (yuv.yuv) begin
+            afl_sample_t raw;
+            raw = yuv.depth == DEPTH_8 ? {8'h00, bytes[7:0]} : bytes[15:0];
+            pixel[index][1] = widen(raw, yuv, yuv_replicate);
+          end
+        end
       endcase
     end
   end

@@ -5,8 +5,12 @@ rtl/if/afl_stream_if.sv
 rtl/if/afl_status_if.sv
 rtl/if/afl_tbl_wr_if.sv
 rtl/geom/afl_src_pkg.sv
+rtl/unpack/afl_cups_pkg.sv
 rtl/unpack/afl_unpack_fmt.sv
 rtl/unpack/afl_cups.sv
+rtl/unpack/afl_cups_plan.sv
+rtl/unpack/afl_cups_row.sv
+rtl/unpack/afl_cups_window.sv
 rtl/unpack/afl_unpack_cups.sv
 rtl/unpack/afl_unpack_cups_chk.sv
 rtl/unpack/afl_unpack_bind.sv

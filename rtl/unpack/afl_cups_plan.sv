@@ -1,0 +1,132 @@
+// Upsampler plan of a YUV luma footprint, from the position the planes stage
+// gave it in the kept windows. Every footprint column and row is mapped to its
+// luma position held the clamp box, so columns and rows outside the box get
+// the chroma of the nearest one held, like their luma.
+module afl_cups_plan
+  import afl_pkg::*;
+  import afl_cups_pkg::*;
+(
+           afl_cfg_if.unit                    cfg,
+    // Only the slot and the upsampler side fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  afl_fp_data_t                      in,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  afl_cups_win_t  [CUPS_ENTRIES-1:0] bounds,
+    output afl_cups_plan_t                    plan
+);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  afl_slot_cfg_t  slot_cfg;
+  afl_cups_win_t  box;
+  /* verilator lint_on UNUSEDSIGNAL */
+  afl_cups_fmt_t  fmt;
+  afl_cups_side_t side;
+  afl_cups_pos_t  col_low;
+  afl_cups_pos_t  col_high;
+  afl_cups_pos_t  row_low;
+  afl_cups_pos_t  row_high;
+
+  assign slot_cfg = cfg.cfg.slot[in.slot];
+  assign fmt = cups_format(slot_cfg.fmt.pixel_format);
+  assign side = in.cups;
+  assign box = bounds[side.top];
+
+  function automatic afl_cups_pos_t clamp_pos(input afl_cups_pos_t value, input afl_cups_pos_t low,
+                                              input afl_cups_pos_t high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  // Taps stay held the chroma box and the window
+  always_comb begin
+    col_low  = afl_cups_pos_t'(box.col_low);
+    col_high = afl_cups_pos_t'(box.col_high);
+    row_low  = afl_cups_pos_t'(box.row_low);
+    row_high = afl_cups_pos_t'(box.row_high);
+    if (col_low < 0) col_low = 0;
+    if (col_high > afl_cups_pos_t'(window_cols(fmt) - 1)) begin
+      col_high = afl_cups_pos_t'(window_cols(fmt) - 1);
+    end
+    if (row_low < 0) row_low = 0;
+    if (side.top == side.bottom && row_high > afl_cups_pos_t'(CUPS_WIN_ROWS - 1)) begin
+      row_high = afl_cups_pos_t'(CUPS_WIN_ROWS - 1);
+    end else if (row_high > afl_cups_pos_t'(CUPS_VROWS - 1)) begin
+      row_high = afl_cups_pos_t'(CUPS_VROWS - 1);
+    end
+  end
+
+  // Columns
+  afl_cups_axis_t [FP_COLS-1:0] col_axis;
+  afl_cups_pos_t base;
+
+  always_comb begin
+    for (int c = 0; c < FP_COLS; c++) begin
+      logic [2:0] held;
+      held = 3'(c);
+      if (held < side.col_first) held = side.col_first;
+      if (held > side.col_last) held = side.col_last;
+      col_axis[c] = axis_taps(
+        afl_cups_pos_t'(side.luma_x) + afl_cups_pos_t'(held),
+        fmt.sub_x,
+        slot_cfg.fmt.chroma_loc_h,
+        slot_cfg.sclr.chroma_length_x,
+        slot_cfg.ctrl.cups_coeff_override,
+        slot_cfg.cups_coeff
+      );
+    end
+    base = clamp_pos(
+      col_axis[side.col_first].first + afl_cups_pos_t'(reach_low(
+        fmt.sub_x, slot_cfg.sclr.chroma_length_x
+      )),
+      col_low,
+      col_high
+    );
+  end
+
+  // Rows
+  afl_cups_axis_t [FP_ROWS-1:0] row_axis;
+
+  always_comb begin
+    for (int r = 0; r < FP_ROWS; r++) begin
+      logic [2:0] held;
+      held = 3'(r);
+      if (held < side.row_first) held = side.row_first;
+      if (held > side.row_last) held = side.row_last;
+      row_axis[r] = axis_taps(
+        afl_cups_pos_t'(side.luma_y) + afl_cups_pos_t'(held),
+        fmt.sub_y,
+        slot_cfg.fmt.chroma_loc_v,
+        slot_cfg.sclr.chroma_length_y,
+        slot_cfg.ctrl.cups_coeff_override,
+        slot_cfg.cups_coeff
+      );
+    end
+  end
+
+  // Plan
+  always_comb begin
+    plan.top = side.top;
+    plan.bottom = side.bottom;
+    plan.base = CUPS_WIN_COL_W'(base);
+    plan.last_col = CUPS_WIN_COL_W'(window_cols(fmt) - 1);
+    plan.row_first = side.row_first;
+    plan.row_last = side.row_last;
+    for (int c = 0; c < FP_COLS; c++) begin
+      plan.col[c].weight = col_axis[c].weight;
+      for (int k = 0; k < CUPS_TAPS; k++) begin
+        afl_cups_pos_t tap;
+        tap = clamp_pos(col_axis[c].first + afl_cups_pos_t'(k), col_low, col_high) - base;
+        plan.col[c].index[k] = CUPS_SPAN_W'(clamp_pos(tap, 0, afl_cups_pos_t'(CUPS_SPAN - 1)));
+      end
+    end
+    for (int r = 0; r < FP_ROWS; r++) begin
+      plan.row[r].weight = row_axis[r].weight;
+      for (int k = 0; k < CUPS_TAPS; k++) begin
+        plan.row[r].vrow[k] =
+            CUPS_VROW_W'(clamp_pos(row_axis[r].first + afl_cups_pos_t'(k), row_low, row_high));
+      end
+    end
+  end
+
+endmodule
