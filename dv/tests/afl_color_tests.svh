@@ -1006,3 +1006,86 @@ class afl_color_curves_4layer_test extends afl_color_table_test;
     finish_color_job(job);
   endtask
 endclass
+
+// ----------------------------------------------------------------------
+// The PQ chain built up one stage at a time on dark and saturated colours
+
+class afl_color_stage_ladder_test extends afl_color_test;
+  function new();
+    super.new("color_stage_ladder");
+  endfunction
+
+  // Codes near black on one or two channels, anything on the others
+  function void fill_source(afl_job job);
+    afl_slot_cfg slot = job.slots[0];
+    for (int unsigned y = 0; y < 16; y++)
+    for (int unsigned x = 0; x < 64; x++) begin
+      bit [9:0] value[3];
+      bit [31:0] word;
+      afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
+      foreach (value[c]) value[c] = $urandom_range(2, 0) == 0 ? 10'($urandom_range(40, 0)) : 10'($urandom());
+      word = {2'b11, value[0], value[1], value[2]};
+      for (int i = 0; i < 4; i++) sb.image.poke(afl_addr_t'(address + i), word[8*i+:8]);
+    end
+  endfunction
+
+  virtual task run();
+    string steps[9] = '{
+        "EOTF", "RGB to LMS", "PQ and inverse PQ", "L'M'S' to ICtCp", "ICtCp to L'M'S'",
+        "LMS to RGB", "tone map", "OETF", "tone map without colour correction"
+    };
+    foreach (steps[n]) begin
+      afl_job job = pq_job(steps[n], 64, 16);
+      afl_slot_color color = job.slots[0].color;
+      color.fitp_csc0_en = n >= 1;
+      color.fitp_lut_en = n >= 2;
+      color.bitp_lut_en = n >= 2;
+      color.fitp_csc1_en = n >= 3;
+      color.bitp_csc0_en = n >= 4;
+      color.bitp_csc1_en = n >= 5;
+      color.tone_map_en = n >= 6;
+      if (n < 7) begin
+        job.color.oetf_en = 1'b0;
+        job.color.source = OUTHUB_OCSC0;
+        job.out_format = FMT_RGBA16F;
+      end
+      if (n == 8) color.cc_mode = 2'd3;
+      if (n == 8) color.cc_weight0 = '{9'd256, 9'd256, 9'd256};
+      if (n == 8) color.cc_weight1 = '{9'd0, 9'd0, 9'd0};
+      prepare(job);
+      fill_source(job);
+      ring(job);
+      finish_color_job(job);
+      show_differences(job);
+    end
+  endtask
+
+  // Input words of the first pixels that differ, for a failure case
+  function void show_differences(afl_job job);
+    afl_slot_cfg slot = job.slots[0];
+    int unsigned bytes = format_bytes(job.out_format);
+    int unsigned shown = 0;
+    for (int unsigned y = 0; y < 16 && shown < 4; y++)
+    for (int unsigned x = 0; x < 64 && shown < 4; x++) begin
+      afl_addr_t output_address = afl_addr_t'(job.out_addr + y * job.out_pitch + bytes * x);
+      afl_addr_t source = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
+      string seen = "";
+      string expected = "";
+      bit differs = 1'b0;
+      for (int i = int'(bytes) - 1; i >= 0; i--) begin
+        bit [7:0] memory_byte = env.mem.peek(afl_addr_t'(output_address + i));
+        bit [7:0] model_byte = sb.image.read(afl_addr_t'(output_address + i));
+        seen = {seen, $sformatf("%02h", memory_byte)};
+        expected = {expected, $sformatf("%02h", model_byte)};
+        if (memory_byte != model_byte) differs = 1'b1;
+      end
+      if (!differs) continue;
+      shown++;
+      afl_log::info(name, $sformatf("%s: pixel (%0d, %0d) source %02h%02h%02h%02h output %s, model %s",
+                                    job.name, x, y, sb.image.read(afl_addr_t'(source + 3)),
+                                    sb.image.read(afl_addr_t'(source + 2)),
+                                    sb.image.read(afl_addr_t'(source + 1)), sb.image.read(source),
+                                    seen, expected));
+    end
+  endfunction
+endclass
