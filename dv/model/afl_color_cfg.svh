@@ -386,8 +386,9 @@ class afl_slot_color;
         bitp_lut_en | bitp_csc1_en | tone_map_en;
   endfunction
 
+  // Direct mode reads the same table, so it is fetched in either mode
   function bit loads_eotf();
-    return eotf_en && eotf_lut_mode == 2'd0;
+    return eotf_en;
   endfunction
 
   function void place(afl_heap heap);
@@ -592,7 +593,7 @@ class afl_out_color;
   endfunction
 
   function bit loads_oetf();
-    return oetf_en && oetf_lut_mode == 2'd0;
+    return oetf_en;
   endfunction
 
   function void place(afl_heap heap);

@@ -481,15 +481,17 @@ class afl_color_random_test extends afl_color_test;
       afl_job job = random_job($sformatf("color random %0d", i));
       foreach (job.slots[s]) if (job.slots[s].enable) afl_color_stim::random_slot(job, s);
       afl_color_stim::random_output(job);
+      prepare(job);
       print_color(job);
-      run_color_job(job);
+      ring(job);
+      finish_color_job(job);
     end
   endtask
 
   function void print_color(afl_job job);
     afl_out_color out = job.color;
     afl_log::info(name, $sformatf(
-                  "%s: output OCSC0 %0d OETF %0d (mode %0d) OCSC1 %0d source %0d clamp %0d noise %0d",
+                  "%s: output OCSC0 %0d OETF %0d (mode %0d) OCSC1 %0d source %0d clamp %0d noise %0d, curves OETF %010h PQ %010h inverse PQ %010h",
                   job.name,
                   out.ocsc0_en,
                   out.oetf_en,
@@ -497,13 +499,16 @@ class afl_color_random_test extends afl_color_test;
                   out.ocsc1_en,
                   out.source,
                   out.clamp_en,
-                  out.oetf_noise_threshold
+                  out.oetf_noise_threshold,
+                  out.oetf.addr,
+                  out.fitp.addr,
+                  out.bitp.addr
                   ));
     foreach (job.slots[s]) begin
       afl_slot_color color = job.slots[s].color;
       if (!job.slots[s].enable) continue;
       afl_log::info(name, $sformatf(
-                    "slot %0d: FMT %0d EOTF %0d (mode %0d valid %0d) CSC0 %0d PQ %0d CSC1 %0d TM %0d (mode %0d) ICSC0 %0d IPQ %0d ICSC1 %0d",
+                    "slot %0d: FMT %0d EOTF %0d (mode %0d valid %0d) CSC0 %0d PQ %0d CSC1 %0d TM %0d (mode %0d) ICSC0 %0d IPQ %0d ICSC1 %0d, curves EOTF %010h tone %010h",
                     s,
                     color.fmt_mat_en,
                     color.eotf_en,
@@ -516,7 +521,9 @@ class afl_color_random_test extends afl_color_test;
                     color.cc_mode,
                     color.bitp_csc0_en,
                     color.bitp_lut_en,
-                    color.bitp_csc1_en
+                    color.bitp_csc1_en,
+                    color.eotf.addr,
+                    color.tone.addr
                     ));
     end
   endfunction
