@@ -284,6 +284,39 @@ virtual class afl_color_test extends afl_vpp_test;
     env.apb.write_check(REG_IRQ_RAW, 32'h10);
   endtask
 
+  // Input words of the first pixels that differ, for a failure case
+  function void show_differences(afl_job job, int unsigned limit = 4);
+    afl_slot_cfg slot = job.slots[0];
+    int unsigned bytes = format_bytes(job.out_format);
+    int unsigned shown = 0;
+    int unsigned left;
+    int unsigned top;
+    int unsigned right;
+    int unsigned bottom;
+    job.written_box(left, top, right, bottom);
+    for (int unsigned y = top; y < bottom && shown < limit; y++)
+    for (int unsigned x = left; x < right && shown < limit; x++) begin
+      afl_addr_t output_address = afl_addr_t'(job.out_addr + y * job.out_pitch + bytes * x);
+      afl_addr_t source = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
+      string seen = "";
+      string expected = "";
+      bit differs = 1'b0;
+      for (int i = int'(bytes) - 1; i >= 0; i--) begin
+        bit [7:0] memory_byte = env.mem.peek(afl_addr_t'(output_address + i));
+        bit [7:0] model_byte = sb.image.read(afl_addr_t'(output_address + i));
+        seen = {seen, $sformatf("%02h", memory_byte)};
+        expected = {expected, $sformatf("%02h", model_byte)};
+        if (memory_byte != model_byte) differs = 1'b1;
+      end
+      if (!differs) continue;
+      shown++;
+      afl_log::info(name, $sformatf("%s: pixel (%0d, %0d) source %02h%02h%02h%02h output %s, model %s",
+                                    job.name, x, y, sb.image.read(afl_addr_t'(source + 3)),
+                                    sb.image.read(afl_addr_t'(source + 2)),
+                                    sb.image.read(afl_addr_t'(source + 1)), sb.image.read(source),
+                                    seen, expected));
+    end
+  endfunction
   task finish_color_job(afl_job job);
     check_report(job, END_DONE);
     env.mem.wait_idle(10000);
@@ -1067,32 +1100,39 @@ class afl_color_stage_ladder_test extends afl_color_test;
     end
   endtask
 
-  // Input words of the first pixels that differ, for a failure case
-  function void show_differences(afl_job job);
-    afl_slot_cfg slot = job.slots[0];
-    int unsigned bytes = format_bytes(job.out_format);
-    int unsigned shown = 0;
-    for (int unsigned y = 0; y < 16 && shown < 4; y++)
-    for (int unsigned x = 0; x < 64 && shown < 4; x++) begin
-      afl_addr_t output_address = afl_addr_t'(job.out_addr + y * job.out_pitch + bytes * x);
-      afl_addr_t source = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
-      string seen = "";
-      string expected = "";
-      bit differs = 1'b0;
-      for (int i = int'(bytes) - 1; i >= 0; i--) begin
-        bit [7:0] memory_byte = env.mem.peek(afl_addr_t'(output_address + i));
-        bit [7:0] model_byte = sb.image.read(afl_addr_t'(output_address + i));
-        seen = {seen, $sformatf("%02h", memory_byte)};
-        expected = {expected, $sformatf("%02h", model_byte)};
-        if (memory_byte != model_byte) differs = 1'b1;
-      end
-      if (!differs) continue;
-      shown++;
-      afl_log::info(name, $sformatf("%s: pixel (%0d, %0d) source %02h%02h%02h%02h output %s, model %s",
-                                    job.name, x, y, sb.image.read(afl_addr_t'(source + 3)),
-                                    sb.image.read(afl_addr_t'(source + 2)),
-                                    sb.image.read(afl_addr_t'(source + 1)), sb.image.read(source),
-                                    seen, expected));
-    end
+endclass
+
+// ----------------------------------------------------------------------
+// EOTF alone on a cubic FP16 curve whose first entries are subnormal, every 10-bit code once
+
+class afl_color_eotf_points_test extends afl_color_stage_ladder_test;
+  function new();
+    super.new();
+    name = "color_eotf_points";
   endfunction
+
+  virtual task run();
+    afl_job job = new_job("EOTF points");
+    afl_slot_cfg slot;
+    afl_slot_color color;
+    job.make_copy(64, 16, FMT_A2R10G10B10);
+    job.out_format = FMT_RGBA16F;
+    slot = job.slots[0];
+    color = slot.color;
+    color.eotf_en = 1'b1;
+    color.eotf_valid = 10'(CURVE_ENTRIES);
+    foreach (color.eotf.value[c, i])
+    color.eotf.value[c][i] = afl_color_math::to_half(real'(i) * real'(i) * real'(i) / 16777216.0);
+    prepare(job);
+    for (int unsigned y = 0; y < 16; y++)
+    for (int unsigned x = 0; x < 64; x++) begin
+      bit [9:0] code = 10'(y * 64 + x);
+      bit [31:0] word = {2'b11, code, 10'(1023 - code), 10'(code / 2)};
+      afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
+      for (int i = 0; i < 4; i++) sb.image.poke(afl_addr_t'(address + i), word[8*i+:8]);
+    end
+    ring(job);
+    finish_color_job(job);
+    show_differences(job, 200);
+  endtask
 endclass

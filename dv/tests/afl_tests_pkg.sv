@@ -60,6 +60,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_color_table_error_test)
     `AFL_ADD_TEST(afl_color_curves_4layer_test)
     `AFL_ADD_TEST(afl_color_stage_ladder_test)
+    `AFL_ADD_TEST(afl_color_eotf_points_test)
     `AFL_ADD_TEST(afl_yuv_formats_test)
     `AFL_ADD_TEST(afl_yuv_partial_420_test)
     `AFL_ADD_TEST(afl_yuv_config_errors_test)

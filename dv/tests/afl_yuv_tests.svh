@@ -203,9 +203,26 @@ virtual class afl_yuv_test extends afl_color_test;
 
   task run_yuv_job(afl_job job);
     prepare_yuv(job);
+    print_yuv(job);
     ring(job);
     finish_color_job(job);
+    show_differences(job);
   endtask
+
+  function void print_yuv(afl_job job);
+    foreach (job.slots[s]) begin
+      afl_slot_cfg slot = job.slots[s];
+      if (!slot.enable || !afl_yuv_format::is_yuv(slot.format)) continue;
+      afl_log::info(name, $sformatf(
+                    "%s slot %0d: %s siting %0d/%0d lengths %0d/%0d override %0d clamp mode %0d 8-bit %0d pad mode %0d matrix %0d planes %010h %010h %010h pitches %0d %0d %0d",
+                    job.name, s, afl_yuv_format::ffmpeg_name(slot.format), slot.yuv.siting_x,
+                    slot.yuv.siting_y, slot.yuv.length_x, slot.yuv.length_y, slot.yuv.coeff_override,
+                    slot.yuv.output_clamp_mode, slot.yuv.clamp_8bit, slot.bit_pad_mode,
+                    slot.color.fmt_mat_en, slot.plane_addr[0], slot.plane_addr[1],
+                    slot.plane_addr[2], slot.plane_pitch[0], slot.plane_pitch[1],
+                    slot.plane_pitch[2]));
+    end
+  endfunction
 
   // Random siting, lengths, coefficients, widening and clamps
   static function void random_upsampler(afl_slot_cfg slot);
@@ -309,8 +326,8 @@ class afl_yuv_partial_420_test extends afl_yuv_test;
       job.out_format = FMT_A2R10G10B10;
       job.set_target(0, 0, 70, 36);
 
-      // 66x34 image in 67x35 padded luma, so the chroma planes end in a row and a column of one pair
-      make_yuv_layer(job, 0, formats[f], 66, 34, 0, 0, 2, 0, 66, 34, 1, 1);
+      // 66x34 image in 68x35 padded luma, so the chroma planes end in a row of one luma row
+      make_yuv_layer(job, 0, formats[f], 66, 34, 0, 0, 2, 0, 66, 34, 2, 1);
       slot = job.slots[0];
       slot.line_shape = 3'(shape);
       slot.yuv.length_x = 2'd2;
@@ -328,8 +345,10 @@ class afl_yuv_partial_420_test extends afl_yuv_test;
       load_planes(job, 0);
       add_row_guards(job);
       job.print();
+      print_yuv(job);
       ring(job);
       finish_color_job(job);
+      show_differences(job);
     end
   endtask
 endclass
