@@ -383,7 +383,7 @@ class afl_ref_color;
       index = curve.size - 1;
       fraction = 0;
     end else if (direct) begin
-      index = int'((light + (direct_round ? 64'd32768 : 64'd0)) >> 24);
+      index = int'((light + (direct_round ? 64'd8388608 : 64'd0)) >> 24);
       fraction = 0;
     end else if (light < 64'h2_0000) begin
       segment_index(curve, channel, 0, light * 8, 20, index, fraction);
