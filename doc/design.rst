@@ -176,13 +176,101 @@ deep.
 Input color
 -----------
 
-``afl_in_color`` has every stage at its final latency: the YUV-to-RGB matrix
-(``afl_in_color_matrix``), the EOTF and PQ LUT lanes (``afl_in_color_lut``),
-the tone map (``afl_in_color_tone``) and the inverse path, all in bypass now,
-ending in ``afl_in_color_to_fp16``. The code-to-FP16 conversion needs no
-multiplier: c / 65535 is the 16-bit code repeated after the binary point, so
-normalizing two copies gives the correctly rounded result (the sticky bit is
-never zero, so there are no ties).
+``afl_in_color`` is one fixed-length chain of ten stages under the output
+buffer's ready. Each stage (``afl_in_color_stage``) holds the quad's record
+and values beside its arithmetic and, at its last register, takes either the
+computed color or the values that came in, so a bypassed stage costs no
+extra logic in the arithmetic and every stage has one latency. The chain is
+about 120 clocks deep.
+
+===================== ========================= =======
+stage                 module                    clocks
+===================== ========================= =======
+YUV to RGB            ``afl_mat34_fixed`` (20)  6
+EOTF                  ``afl_lut_lane``          14
+domain change         ``afl_fp16_from_code``    3
+RGB to LMS            ``afl_mat34_float``       9
+PQ                    ``afl_lut_lane``          14
+L'M'S' to ICtCp       ``afl_mat34_fixed`` (28)  6
+tone map              ``afl_in_color_tone``     41
+ICtCp to L'M'S'       ``afl_mat34_fixed`` (28)  6
+inverse PQ            ``afl_lut_lane``          14
+LMS to RGB            ``afl_mat34_float``       9
+===================== ========================= =======
+
+Number formats. We started with FP16 between the stages and 16-bit PQ
+values, and a quick NumPy estimate of the accuracy job (random 10-bit PQ
+RGB through BT.2100 ICtCp, a tone curve and a PQ OETF) put only about 92 % of
+the output codes within one code of double precision. The losses are in
+bright, saturated colors whose darkest channel is near zero after LMS to RGB:
+that channel is a difference of large terms, and the PQ OETF is steep near
+zero. FP32 linear light from the EOTF to the PQ stage and 24 fraction bits
+in the PQ domain bring the same estimate to 99.998 %, so that is what the
+specification uses. FP16 remains the format of the blender and of every
+warning.
+
+Matrices. ``afl_mat34_fixed`` splits each S5.16 coefficient into a signed
+upper and an unsigned lower half, so a product is two narrow multiplies
+recombined one stage later, then pairs, sum, and round with saturation.
+``afl_mat34_float`` multiplies the 24-bit significand by the coefficient
+magnitude in two halves and places each product in a 94-bit accumulator in
+units of 2^-60, which holds every value that can reach it exactly (curve
+results are multiples of 2^-44 and below 2^16). After the sum come a leading
+one search, a normalizing shift and one rounding, to FP32 or FP16. The
+94-bit adds are one per stage; synthesis will tell whether they need to be
+split.
+
+Segmented LUT lane. ``afl_lut_lane`` is shared by all five curves and the
+OETF. Code addresses take the segment from the top four bits; light
+addresses first form U = floor(m F) with a 24x32 multiply in two halves and
+find the octave with a leading-one search. The segment's size and first
+entry come from the channel header (``afl_lut_capture`` works out the first
+entries one segment per clock while the header is loaded). The lane reads
+both neighbours in one clock from a copy (``afl_lut_bank``) that keeps even
+and odd entries in separate RAMs, four entries to a word, and the end entry
+(512 or 1,024) in a register, so each bank is 64 or 128 words and a 513-entry
+copy fits 4,096-bit flop arrays. Interpolation is a subtract, a multiply by
+the fraction and an add; FP16 curves interpolate exactly in integers and
+round once to FP32. Every mode has the same 13-clock latency.
+
+Curve store. EOTF and tone curves differ per slot, and a lane needs its own
+copy of the curve, so ``afl_in_color_curves`` keeps every slot's curves in
+two single-port stores, eight entries to a word (EOTF 520 x 384 bits, tone
+1,032 x 128 bits), and two working sets of copies (12 EOTF and 4 tone copies
+each at four pixels per clock). A working set holds both curves of one slot.
+While a pass runs on one set, the curves of the slot expected next (the next
+enabled slot that uses a curve, in slot order, wrapping) are copied into the
+other, one store word per clock into every copy at once, so a copy takes 129
+clocks against the 512 of a full pass. A set is only overwritten when no
+quad that uses it is between the input and the end of the tone map (a count
+per set), and a copy is skipped when a set already holds the slot. When the
+guess is wrong, the quad waits at the input for a copy of its own slot; that
+happens in tiles where a slot is culled and costs up to 129 clocks. Tags are
+cleared at every job start and whenever no job is active, and a copy never
+runs outside a job, so a new job's table writes never meet a copy on the
+store's single port.
+
+Tone map. ``afl_in_color_tone`` looks up I in the tone curve, then works out
+the ratio of the mapped and original I with ``afl_quotient``, a 19-clock
+pipeline that settles one quotient bit per stage by compare and subtract.
+We chose that over a reciprocal table with Newton steps because the ratio
+must be the exact floor of the quotient and a 17-bit quotient costs 17
+narrow subtractors per lane, no more than the multipliers of a Newton step,
+with nothing to prove about its error. The three region factors are formed
+in parallel and blended across the gaps with ``floor(2^24 / d)``, which
+``afl_in_color_tone_setup`` works out for every slot bit by bit in 26 clocks
+after each job start. The chroma products are split in two halves like the
+matrices.
+
+Domain change. ``afl_fp16_from_code`` extends the code-to-FP16 trick to
+signed 20-bit codes: three shifted copies of the magnitude give c / 65535 to
+within 2^-43, and because the quotient is an integer or repeats every 16 bits
+with both a zero and a one in each period, that is enough for correct
+rounding.
+
+Warnings and handling. The FITP CSC0 and BITP CSC1 stages record their raw
+results for the lanes that carry pixels (not filled from the override) and
+then apply the slot's ``SCFp16HandleMode`` in the stage's last register.
 
 Blender
 -------
@@ -206,13 +294,22 @@ mode. Blending and draining run at full rate at the same time.
 Output color and formatter
 --------------------------
 
-``afl_out_color`` has OCSC0, the OETF and OCSC1 as stages in bypass with
-their final latencies, the output hub that picks the output and TNR sources,
-and the alpha-fill choice. ``afl_out_quantize`` converts FP16 to n-bit codes
-exactly with the rounding modes, ``afl_out_addr`` applies output transpose
-and flips to addresses, ``afl_out_pack`` packs bytes and strobes, and
-``afl_out_emit`` merges lanes into 32-byte word segments for the write DMA
-and pulses ``tile_drained`` once per tile.
+``afl_out_color`` runs OCSC0 (``afl_out_ocsc0``, the FP16 version of the
+float matrix, with the output's FP16 handling and the OCSC0 warnings), the
+OETF (``afl_out_oetf``: the noise threshold, then a light-address LUT lane
+per lane and channel on its own job curve) and OCSC1 (``afl_out_ocsc1``, the
+20-bit fixed matrix on the OETF codes). The OETF passes its codes to OCSC1 at
+full width and the drained item carries them clamped to [0, 65535]. The
+output hub picks the output and TNR sources; ``afl_out_clamp`` applies
+``OutGClampEn`` there, with the limits converted to FP16 by
+``afl_fp16_from_u16`` for FP16 values going to a fixed-point format.
+``afl_out_quantize`` converts FP16 to n-bit codes exactly with the rounding
+modes, and codes with floor(2 c (2^n - 1) / 65535), which needs no divider
+because N / 65535 = (N + (N >> 16) + 1) >> 16 for every N below 2^27 (checked
+exhaustively). ``afl_out_addr`` applies output transpose and flips to
+addresses, ``afl_out_pack`` packs bytes and strobes, and ``afl_out_emit``
+merges lanes into 32-byte word segments for the write DMA and pulses
+``tile_drained`` once per tile.
 
 TNR
 ---
