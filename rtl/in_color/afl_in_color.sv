@@ -140,15 +140,11 @@ module afl_in_color (
   afl_curve_hdr_t [2:0] bitp_header;
   logic [SetLead-1:0] eotf_set_q;
   logic [SetLead-1:0] tone_set_q;
-  logic [PPC-1:0][2:0][5:0] eotf_even_addr;
-  logic [PPC-1:0][2:0][5:0] eotf_odd_addr;
-  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_even_word;
-  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_odd_word;
+  logic [PPC-1:0][2:0][7:0][5:0] eotf_rd_addr;
+  logic [PPC-1:0][2:0][7:0][ENTRY_W-1:0] eotf_rd_data;
   logic [PPC-1:0][2:0][ENTRY_W-1:0] eotf_end_entry;
-  logic [PPC-1:0][6:0] tone_even_addr;
-  logic [PPC-1:0][6:0] tone_odd_addr;
-  logic [PPC-1:0][3:0][ENTRY_W-1:0] tone_even_word;
-  logic [PPC-1:0][3:0][ENTRY_W-1:0] tone_odd_word;
+  logic [PPC-1:0][7:0][6:0] tone_rd_addr;
+  logic [PPC-1:0][7:0][ENTRY_W-1:0] tone_rd_data;
   logic [PPC-1:0][ENTRY_W-1:0] tone_end_entry;
 
   always_ff @(posedge clk) begin
@@ -176,16 +172,12 @@ module afl_in_color (
       .tone_header   (tone_header),
       .rd_en         (advance),
       .eotf_set      (eotf_set_q[SetLead-1]),
-      .eotf_even_addr(eotf_even_addr),
-      .eotf_odd_addr (eotf_odd_addr),
-      .eotf_even_word(eotf_even_word),
-      .eotf_odd_word (eotf_odd_word),
+      .eotf_rd_addr  (eotf_rd_addr),
+      .eotf_rd_data  (eotf_rd_data),
       .eotf_end_entry(eotf_end_entry),
       .tone_set      (tone_set_q[SetLead-1]),
-      .tone_even_addr(tone_even_addr),
-      .tone_odd_addr (tone_odd_addr),
-      .tone_even_word(tone_even_word),
-      .tone_odd_word (tone_odd_word),
+      .tone_rd_addr  (tone_rd_addr),
+      .tone_rd_data  (tone_rd_data),
       .tone_end_entry(tone_end_entry)
   );
 
@@ -194,15 +186,11 @@ module afl_in_color (
   assign retire_set = seg_side[SEG_TONE+1].set;
 
   // Job curves
-  logic [PPC-1:0][2:0][5:0] fitp_even_addr;
-  logic [PPC-1:0][2:0][5:0] fitp_odd_addr;
-  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] fitp_even_word;
-  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] fitp_odd_word;
+  logic [PPC-1:0][2:0][7:0][5:0] fitp_rd_addr;
+  logic [PPC-1:0][2:0][7:0][ENTRY_W-1:0] fitp_rd_data;
   logic [PPC-1:0][2:0][ENTRY_W-1:0] fitp_end_entry;
-  logic [PPC-1:0][2:0][5:0] bitp_even_addr;
-  logic [PPC-1:0][2:0][5:0] bitp_odd_addr;
-  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] bitp_even_word;
-  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] bitp_odd_word;
+  logic [PPC-1:0][2:0][7:0][5:0] bitp_rd_addr;
+  logic [PPC-1:0][2:0][7:0][ENTRY_W-1:0] bitp_rd_data;
   logic [PPC-1:0][2:0][ENTRY_W-1:0] bitp_end_entry;
 
   afl_lut_table #(
@@ -215,10 +203,8 @@ module afl_in_color (
       .tbl      (tbl),
       .header   (fitp_header),
       .rd_en    (advance),
-      .even_addr(fitp_even_addr),
-      .odd_addr (fitp_odd_addr),
-      .even_word(fitp_even_word),
-      .odd_word (fitp_odd_word),
+      .rd_addr  (fitp_rd_addr),
+      .rd_data  (fitp_rd_data),
       .end_entry(fitp_end_entry)
   );
 
@@ -232,10 +218,8 @@ module afl_in_color (
       .tbl      (tbl),
       .header   (bitp_header),
       .rd_en    (advance),
-      .even_addr(bitp_even_addr),
-      .odd_addr (bitp_odd_addr),
-      .even_word(bitp_even_word),
-      .odd_word (bitp_odd_word),
+      .rd_addr  (bitp_rd_addr),
+      .rd_data  (bitp_rd_data),
       .end_entry(bitp_end_entry)
   );
 
@@ -371,10 +355,8 @@ module afl_in_color (
           .in_value (seg_value[SEG_EOTF][lane][c]),
           .set      (eotf_set),
           .header   (eotf_header[seg_side[SEG_EOTF].quad.slot][c]),
-          .even_addr(eotf_even_addr[lane][c]),
-          .odd_addr (eotf_odd_addr[lane][c]),
-          .even_word(eotf_even_word[lane][c]),
-          .odd_word (eotf_odd_word[lane][c]),
+          .rd_addr  (eotf_rd_addr[lane][c]),
+          .rd_data  (eotf_rd_data[lane][c]),
           .end_entry(eotf_end_entry[lane][c]),
           .out_value(computed[SEG_EOTF][lane][c])
       );
@@ -390,10 +372,8 @@ module afl_in_color (
           .in_value (seg_value[SEG_PQ][lane][c]),
           .set      (fitp_set),
           .header   (fitp_header[c]),
-          .even_addr(fitp_even_addr[lane][c]),
-          .odd_addr (fitp_odd_addr[lane][c]),
-          .even_word(fitp_even_word[lane][c]),
-          .odd_word (fitp_odd_word[lane][c]),
+          .rd_addr  (fitp_rd_addr[lane][c]),
+          .rd_data  (fitp_rd_data[lane][c]),
           .end_entry(fitp_end_entry[lane][c]),
           .out_value(computed[SEG_PQ][lane][c])
       );
@@ -409,10 +389,8 @@ module afl_in_color (
           .in_value (seg_value[SEG_LINEAR][lane][c]),
           .set      (bitp_set),
           .header   (bitp_header[c]),
-          .even_addr(bitp_even_addr[lane][c]),
-          .odd_addr (bitp_odd_addr[lane][c]),
-          .even_word(bitp_even_word[lane][c]),
-          .odd_word (bitp_odd_word[lane][c]),
+          .rd_addr  (bitp_rd_addr[lane][c]),
+          .rd_data  (bitp_rd_data[lane][c]),
           .end_entry(bitp_end_entry[lane][c]),
           .out_value(computed[SEG_LINEAR][lane][c])
       );
@@ -500,10 +478,8 @@ module afl_in_color (
         .gap_inverse(gap_inverse[seg_side[SEG_TONE].quad.slot]),
         .header     (tone_header[seg_side[SEG_TONE].quad.slot]),
         .in_value   (tone_in),
-        .even_addr  (tone_even_addr[lane]),
-        .odd_addr   (tone_odd_addr[lane]),
-        .even_word  (tone_even_word[lane]),
-        .odd_word   (tone_odd_word[lane]),
+        .rd_addr    (tone_rd_addr[lane]),
+        .rd_data    (tone_rd_data[lane]),
         .end_entry  (tone_end_entry[lane]),
         .out_value  (tone_out)
     );

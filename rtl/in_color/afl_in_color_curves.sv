@@ -1,7 +1,8 @@
 // EOTF and tone curves of every slot
 //
-// The table loader writes each slot's curves into one single-port store per
-// curve kind, eight entries to a word. Lookups read one of two working sets,
+// The table loader writes each slot's curves into single-port stores, one per
+// curve kind and entry index modulo eight, so entries can arrive in any order
+// and a copy reads eight consecutive entries per clock. Lookups read one of two working sets,
 // which hold the EOTF and tone curve of one slot each, in one copy per lane
 // and channel. While a pass runs, the curves of the slot expected next are
 // copied into the other set, eight entries per clock, so a copy takes 129
@@ -31,18 +32,14 @@ module afl_in_color_curves
     // EOTF lookups; the set is given with the addresses
     input  logic                                          rd_en,
     input  logic                                          eotf_set,
-    input  logic           [PPC-1:0][2:0][5:0]            eotf_even_addr,
-    input  logic           [PPC-1:0][2:0][5:0]            eotf_odd_addr,
-    output logic           [PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_even_word,
-    output logic           [PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_odd_word,
-    output logic           [PPC-1:0][2:0][ENTRY_W-1:0]    eotf_end_entry,
+    input  logic           [PPC-1:0][2:0][7:0][5:0]         eotf_rd_addr,
+    output logic           [PPC-1:0][2:0][7:0][ENTRY_W-1:0] eotf_rd_data,
+    output logic           [PPC-1:0][2:0][ENTRY_W-1:0]      eotf_end_entry,
     // Tone lookups
     input  logic                                          tone_set,
-    input  logic           [PPC-1:0][6:0]                 tone_even_addr,
-    input  logic           [PPC-1:0][6:0]                 tone_odd_addr,
-    output logic           [PPC-1:0][3:0][ENTRY_W-1:0]    tone_even_word,
-    output logic           [PPC-1:0][3:0][ENTRY_W-1:0]    tone_odd_word,
-    output logic           [PPC-1:0][ENTRY_W-1:0]         tone_end_entry
+    input  logic           [PPC-1:0][7:0][6:0]              tone_rd_addr,
+    output logic           [PPC-1:0][7:0][ENTRY_W-1:0]      tone_rd_data,
+    output logic           [PPC-1:0][ENTRY_W-1:0]           tone_end_entry
 );
 
   localparam int unsigned EotfGroups = 65;
@@ -57,10 +54,10 @@ module afl_in_color_curves
   // -------------------------------------------------------------------------
   // Capture and store
   // -------------------------------------------------------------------------
-  logic eotf_group_valid;
-  logic [SLOT_W-1:0] eotf_group_slot;
-  logic [6:0] eotf_group_index;
-  logic [7:0][47:0] eotf_group_entries;
+  logic eotf_entry_valid;
+  logic [SLOT_W-1:0] eotf_entry_slot;
+  logic [TABLE_INDEX_W-1:0] eotf_entry_index;
+  logic [47:0] eotf_entry_data;
   logic eotf_header_valid;
   logic [SLOT_W-1:0] eotf_header_slot;
   logic [1:0] eotf_header_channel;
@@ -73,26 +70,26 @@ module afl_in_color_curves
       .clk           (clk),
       .rst_n         (rst_n),
       .tbl           (tbl),
-      .group_valid   (eotf_group_valid),
-      .group_slot    (eotf_group_slot),
-      .group_index   (eotf_group_index),
-      .group_entries (eotf_group_entries),
+      .entry_valid   (eotf_entry_valid),
+      .entry_slot    (eotf_entry_slot),
+      .entry_index   (eotf_entry_index),
+      .entry_data    (eotf_entry_data),
       .header_valid  (eotf_header_valid),
       .header_slot   (eotf_header_slot),
       .header_channel(eotf_header_channel),
       .header        (eotf_captured)
   );
 
-  logic tone_group_valid;
-  logic [SLOT_W-1:0] tone_group_slot;
-  logic [7:0] tone_group_index;
-  logic [7:0][47:0] tone_group_entries;
-  logic tone_header_valid;
-  logic [SLOT_W-1:0] tone_header_slot;
+  logic tone_entry_valid;
+  logic [SLOT_W-1:0] tone_entry_slot;
+  logic [TABLE_INDEX_W-1:0] tone_entry_index;
   // Only the I channel of a tone curve is used.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [47:0] tone_entry_data;
   logic [1:0] tone_header_channel;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic tone_header_valid;
+  logic [SLOT_W-1:0] tone_header_slot;
   afl_curve_hdr_t tone_captured;
 
   afl_lut_capture #(
@@ -102,10 +99,10 @@ module afl_in_color_curves
       .clk           (clk),
       .rst_n         (rst_n),
       .tbl           (tbl),
-      .group_valid   (tone_group_valid),
-      .group_slot    (tone_group_slot),
-      .group_index   (tone_group_index),
-      .group_entries (tone_group_entries),
+      .entry_valid   (tone_entry_valid),
+      .entry_slot    (tone_entry_slot),
+      .entry_index   (tone_entry_index),
+      .entry_data    (tone_entry_data),
       .header_valid  (tone_header_valid),
       .header_slot   (tone_header_slot),
       .header_channel(tone_header_channel),
@@ -128,51 +125,52 @@ module afl_in_color_curves
   logic [7:0] copy_group_q;
   logic copy_read;
 
-  assign copy_read = copying_q && !eotf_group_valid && !tone_group_valid;
+  assign copy_read = copying_q && !eotf_entry_valid && !tone_entry_valid;
 
-  // Stores: table writes take the port, copies read it between jobs' loads
+  // Stores: table writes take the ports, copies read them during jobs
   logic [EotfAddrW-1:0] eotf_store_addr;
   logic [ToneAddrW-1:0] tone_store_addr;
-  logic [8*48-1:0] eotf_store_data;
-  logic [8*16-1:0] tone_store_write;
-  logic [8*16-1:0] tone_store_data;
+  logic [7:0][47:0] eotf_store_data;
+  logic [7:0][15:0] tone_store_data;
 
-  always_comb begin
-    for (int k = 0; k < 8; k++) begin
-      tone_store_write[16*k+:16] = tone_group_entries[k][31:16];
-    end
-  end
-
-  assign eotf_store_addr = eotf_group_valid ?
-      EotfAddrW'(32'(eotf_group_slot) * EotfGroups + 32'(eotf_group_index)) :
+  assign eotf_store_addr = eotf_entry_valid ?
+      EotfAddrW'(32'(eotf_entry_slot) * EotfGroups + 32'(eotf_entry_index >> 3)) :
       EotfAddrW'(32'(copy_slot_q) * EotfGroups + 32'(copy_group_q));
-  assign tone_store_addr = tone_group_valid ?
-      ToneAddrW'(32'(tone_group_slot) * ToneGroups + 32'(tone_group_index)) :
+  assign tone_store_addr = tone_entry_valid ?
+      ToneAddrW'(32'(tone_entry_slot) * ToneGroups + 32'(tone_entry_index >> 3)) :
       ToneAddrW'(32'(copy_slot_q) * ToneGroups + 32'(copy_group_q));
 
-  afl_ram_sp #(
-      .WIDTH(8 * 48),
-      .DEPTH(EotfDepth)
-  ) u_eotf_store (
-      .clk  (clk),
-      .req  (eotf_group_valid || (copy_read && copy_group_q < 8'(EotfGroups))),
-      .we   (eotf_group_valid),
-      .addr (eotf_store_addr),
-      .wdata(eotf_group_entries),
-      .rdata(eotf_store_data)
-  );
+  for (genvar k = 0; k < 8; k++) begin : g_store
+    logic eotf_write;
+    logic tone_write;
 
-  afl_ram_sp #(
-      .WIDTH(8 * 16),
-      .DEPTH(ToneDepth)
-  ) u_tone_store (
-      .clk  (clk),
-      .req  (tone_group_valid || copy_read),
-      .we   (tone_group_valid),
-      .addr (tone_store_addr),
-      .wdata(tone_store_write),
-      .rdata(tone_store_data)
-  );
+    assign eotf_write = eotf_entry_valid && eotf_entry_index[2:0] == 3'(k);
+    assign tone_write = tone_entry_valid && tone_entry_index[2:0] == 3'(k);
+
+    afl_ram_sp #(
+        .WIDTH(48),
+        .DEPTH(EotfDepth)
+    ) u_eotf_store (
+        .clk  (clk),
+        .req  (eotf_write || (copy_read && copy_group_q < 8'(EotfGroups))),
+        .we   (eotf_write),
+        .addr (eotf_store_addr),
+        .wdata(eotf_entry_data),
+        .rdata(eotf_store_data[k])
+    );
+
+    afl_ram_sp #(
+        .WIDTH(16),
+        .DEPTH(ToneDepth)
+    ) u_tone_store (
+        .clk  (clk),
+        .req  (tone_write || copy_read),
+        .we   (tone_write),
+        .addr (tone_store_addr),
+        .wdata(tone_entry_data[31:16]),
+        .rdata(tone_store_data[k])
+    );
+  end
 
   // -------------------------------------------------------------------------
   // Working sets
@@ -323,11 +321,9 @@ module afl_in_color_curves
   // Copies, and the read select aligned with the RAM outputs
   logic eotf_set_q;
   logic tone_set_q;
-  logic [Sets-1:0][PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_even_all;
-  logic [Sets-1:0][PPC-1:0][2:0][3:0][ENTRY_W-1:0] eotf_odd_all;
+  logic [Sets-1:0][PPC-1:0][2:0][7:0][ENTRY_W-1:0] eotf_data_all;
   logic [Sets-1:0][PPC-1:0][2:0][ENTRY_W-1:0] eotf_end_all;
-  logic [Sets-1:0][PPC-1:0][3:0][ENTRY_W-1:0] tone_even_all;
-  logic [Sets-1:0][PPC-1:0][3:0][ENTRY_W-1:0] tone_odd_all;
+  logic [Sets-1:0][PPC-1:0][7:0][ENTRY_W-1:0] tone_data_all;
   logic [Sets-1:0][PPC-1:0][ENTRY_W-1:0] tone_end_all;
 
   always_ff @(posedge clk) begin
@@ -338,13 +334,19 @@ module afl_in_color_curves
   end
 
   for (genvar set = 0; set < Sets; set++) begin : g_set
+    logic eotf_write;
+    logic tone_write;
+
+    assign eotf_write = write_q && write_set_q == 1'(set) && write_group_q < 8'(EotfGroups - 1);
+    assign tone_write = write_q && write_set_q == 1'(set) && write_group_q < 8'(ToneGroups - 1);
+
     for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
       for (genvar c = 0; c < 3; c++) begin : g_channel
         logic [7:0][ENTRY_W-1:0] entries;
 
         always_comb begin
           for (int k = 0; k < 8; k++) begin
-            entries[k] = eotf_store_data[48*k+16*c+:16];
+            entries[k] = eotf_store_data[k][16*c+:16];
           end
         end
 
@@ -352,14 +354,14 @@ module afl_in_color_curves
             .INTERVALS(512)
         ) u_eotf (
             .clk       (clk),
-            .wr_en     (write_q && write_set_q == 1'(set) && write_group_q < 8'(EotfGroups)),
-            .wr_group  (7'(write_group_q)),
+            .wr_mask   ({8{eotf_write}}),
+            .wr_addr   (6'(write_group_q)),
             .wr_entries(entries),
+            .end_en    (write_q && write_set_q == 1'(set) && write_group_q == 8'(EotfGroups - 1)),
+            .end_value (entries[0]),
             .rd_en     (rd_en),
-            .even_addr (eotf_even_addr[lane][c]),
-            .odd_addr  (eotf_odd_addr[lane][c]),
-            .even_word (eotf_even_all[set][lane][c]),
-            .odd_word  (eotf_odd_all[set][lane][c]),
+            .rd_addr   (eotf_rd_addr[lane][c]),
+            .rd_data   (eotf_data_all[set][lane][c]),
             .end_entry (eotf_end_all[set][lane][c])
         );
       end
@@ -368,24 +370,22 @@ module afl_in_color_curves
           .INTERVALS(1024)
       ) u_tone (
           .clk       (clk),
-          .wr_en     (write_q && write_set_q == 1'(set)),
-          .wr_group  (write_group_q),
+          .wr_mask   ({8{tone_write}}),
+          .wr_addr   (7'(write_group_q)),
           .wr_entries(tone_store_data),
+          .end_en    (write_q && write_set_q == 1'(set) && write_group_q == 8'(ToneGroups - 1)),
+          .end_value (tone_store_data[0]),
           .rd_en     (rd_en),
-          .even_addr (tone_even_addr[lane]),
-          .odd_addr  (tone_odd_addr[lane]),
-          .even_word (tone_even_all[set][lane]),
-          .odd_word  (tone_odd_all[set][lane]),
+          .rd_addr   (tone_rd_addr[lane]),
+          .rd_data   (tone_data_all[set][lane]),
           .end_entry (tone_end_all[set][lane])
       );
     end
   end
 
-  assign eotf_even_word = eotf_even_all[eotf_set_q];
-  assign eotf_odd_word  = eotf_odd_all[eotf_set_q];
+  assign eotf_rd_data   = eotf_data_all[eotf_set_q];
   assign eotf_end_entry = eotf_end_all[eotf_set_q];
-  assign tone_even_word = tone_even_all[tone_set_q];
-  assign tone_odd_word  = tone_odd_all[tone_set_q];
+  assign tone_rd_data   = tone_data_all[tone_set_q];
   assign tone_end_entry = tone_end_all[tone_set_q];
 
 endmodule

@@ -18,10 +18,8 @@ module afl_in_color_tone
     input  afl_curve_hdr_t                    header,
     input  logic           [2:0][P_W-1:0]     in_value,
     // Tone curve copy
-    output logic           [6:0]              even_addr,
-    output logic           [6:0]              odd_addr,
-    input  logic           [3:0][ENTRY_W-1:0] even_word,
-    input  logic           [3:0][ENTRY_W-1:0] odd_word,
+    output logic           [7:0][6:0]         rd_addr,
+    input  logic           [7:0][ENTRY_W-1:0] rd_data,
     input  logic           [ENTRY_W-1:0]      end_entry,
     output logic           [2:0][P_W-1:0]     out_value
 );
@@ -78,10 +76,8 @@ module afl_in_color_tone
       .in_value (32'($signed(in_value[1]))),
       .set      (curve_set),
       .header   (header),
-      .even_addr(even_addr),
-      .odd_addr (odd_addr),
-      .even_word(even_word),
-      .odd_word (odd_word),
+      .rd_addr  (rd_addr),
+      .rd_data  (rd_data),
       .end_entry(end_entry),
       .out_value(mapped)
   );

@@ -292,7 +292,7 @@ module afl_out_color
     end
   end
 
-  // Output warnings of written components
+  // Output warnings of written components, FP16 output only
   afl_fp16_warn_t warn_seen;
   afl_fp16_warn_t warn_q;
 
@@ -300,7 +300,7 @@ module afl_out_color
     warn_seen = '0;
     for (int k = 0; k < PPC; k++) begin
       for (int c = 0; c < 4; c++) begin
-        if (lanes_q1[k] && !(c == ALPHA && keep_alpha)) begin
+        if (wide && lanes_q1[k] && !(c == ALPHA && keep_alpha)) begin
           warn_seen = warn_seen | warn[k][c];
         end
       end

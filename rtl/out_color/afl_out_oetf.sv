@@ -62,10 +62,8 @@ module afl_out_oetf
 
   // Curve and lanes
   afl_curve_hdr_t [2:0] header;
-  logic [PPC-1:0][2:0][5:0] even_addr;
-  logic [PPC-1:0][2:0][5:0] odd_addr;
-  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] even_word;
-  logic [PPC-1:0][2:0][3:0][ENTRY_W-1:0] odd_word;
+  logic [PPC-1:0][2:0][7:0][5:0] rd_addr;
+  logic [PPC-1:0][2:0][7:0][ENTRY_W-1:0] rd_data;
   logic [PPC-1:0][2:0][ENTRY_W-1:0] end_entry;
   // Codes are 17-bit signed at most.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -82,10 +80,8 @@ module afl_out_oetf
       .tbl      (tbl),
       .header   (header),
       .rd_en    (en),
-      .even_addr(even_addr),
-      .odd_addr (odd_addr),
-      .even_word(even_word),
-      .odd_word (odd_word),
+      .rd_addr  (rd_addr),
+      .rd_data  (rd_data),
       .end_entry(end_entry)
   );
 
@@ -101,10 +97,8 @@ module afl_out_oetf
           .in_value (light_q[lane][c]),
           .set      (lut_set_q),
           .header   (header[c]),
-          .even_addr(even_addr[lane][c]),
-          .odd_addr (odd_addr[lane][c]),
-          .even_word(even_word[lane][c]),
-          .odd_word (odd_word[lane][c]),
+          .rd_addr  (rd_addr[lane][c]),
+          .rd_data  (rd_data[lane][c]),
           .end_entry(end_entry[lane][c]),
           .out_value(looked_up[lane][c])
       );

@@ -1,68 +1,44 @@
-// One curve copy for a LUT lane: even and odd entries in separate RAMs, four
-// entries to a word, and the end entry in a register. A write carries a group
-// of eight consecutive entries, so a copy fills at eight entries per clock.
+// One curve copy for a LUT lane: entry i sits in RAM (i mod 8) at word i / 8,
+// and the end entry in a register. Any two neighbours lie in different RAMs,
+// so a lane reads both in one clock. Table loads write single entries in any
+// order; working-set copies write all eight RAMs at once.
 module afl_lut_bank
   import afl_color_pkg::*;
 #(
     parameter int unsigned  INTERVALS = 512,
     localparam int unsigned Words     = INTERVALS / 8,
-    localparam int unsigned WordAddrW = $clog2(Words),
-    localparam int unsigned GroupW    = $clog2(Words + 1)
+    localparam int unsigned WordAddrW = $clog2(Words)
 ) (
-    input  logic                             clk,
-    input  logic                             wr_en,
-    input  logic [GroupW-1:0]                wr_group,
-    input  logic [7:0][ENTRY_W-1:0]          wr_entries,
-    input  logic                             rd_en,
-    input  logic [WordAddrW-1:0]             even_addr,
-    input  logic [WordAddrW-1:0]             odd_addr,
-    output logic [3:0][ENTRY_W-1:0]          even_word,
-    output logic [3:0][ENTRY_W-1:0]          odd_word,
-    output logic [ENTRY_W-1:0]               end_entry
+    input  logic                                 clk,
+    input  logic [7:0]                           wr_mask,
+    input  logic [WordAddrW-1:0]                 wr_addr,
+    input  logic [7:0][ENTRY_W-1:0]              wr_entries,
+    input  logic                                 end_en,
+    input  logic [ENTRY_W-1:0]                   end_value,
+    input  logic                                 rd_en,
+    input  logic [7:0][WordAddrW-1:0]            rd_addr,
+    output logic [7:0][ENTRY_W-1:0]              rd_data,
+    output logic [ENTRY_W-1:0]                   end_entry
 );
 
-  logic last_group;
-  logic [3:0][ENTRY_W-1:0] even_data;
-  logic [3:0][ENTRY_W-1:0] odd_data;
-
-  assign last_group = wr_group == GroupW'(Words);
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      even_data[k] = wr_entries[2*k];
-      odd_data[k]  = wr_entries[2*k+1];
-    end
+  for (genvar k = 0; k < 8; k++) begin : g_ram
+    afl_ram_1r1w #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(Words)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (wr_mask[k]),
+        .wr_addr(wr_addr),
+        .wr_data(wr_entries[k]),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr[k]),
+        .rd_data(rd_data[k])
+    );
   end
 
-  afl_ram_1r1w #(
-      .WIDTH(4 * ENTRY_W),
-      .DEPTH(Words)
-  ) u_even (
-      .clk    (clk),
-      .wr_en  (wr_en && !last_group),
-      .wr_addr(WordAddrW'(wr_group)),
-      .wr_data(even_data),
-      .rd_en  (rd_en),
-      .rd_addr(even_addr),
-      .rd_data(even_word)
-  );
-
-  afl_ram_1r1w #(
-      .WIDTH(4 * ENTRY_W),
-      .DEPTH(Words)
-  ) u_odd (
-      .clk    (clk),
-      .wr_en  (wr_en && !last_group),
-      .wr_addr(WordAddrW'(wr_group)),
-      .wr_data(odd_data),
-      .rd_en  (rd_en),
-      .rd_addr(odd_addr),
-      .rd_data(odd_word)
-  );
-
   always_ff @(posedge clk) begin
-    if (wr_en && last_group) begin
-      end_entry <= wr_entries[0];
+    if (end_en) begin
+      end_entry <= end_value;
     end
   end
 

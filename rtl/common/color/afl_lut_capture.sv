@@ -1,66 +1,45 @@
-// Curve capture from the table bus: entries are gathered into groups of eight
-// for the curve RAMs, and each channel's header word is turned into segment
-// sizes and first entries, one segment per clock.
+// Curve capture from the table bus: entries are passed on one by one with
+// their index, in whatever order the table reads return, and each channel's
+// header word is turned into segment sizes and first entries, one segment
+// per clock.
 module afl_lut_capture
   import afl_pkg::*;
   import afl_color_pkg::*;
 #(
-    parameter afl_table_e   TABLE     = TABLE_FITP,
-    parameter int unsigned  INTERVALS = 512,
-    localparam int unsigned GroupW    = $clog2(INTERVALS / 8 + 1)
+    parameter afl_table_e  TABLE     = TABLE_FITP,
+    parameter int unsigned INTERVALS = 512
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           afl_tbl_wr_if.sink             tbl,
-    // Groups of eight entries, R, G and B in bits 15:0, 31:16 and 47:32
-    output logic                          group_valid,
-    output logic           [SLOT_W-1:0]   group_slot,
-    output logic           [GroupW-1:0]   group_index,
-    output logic           [7:0][47:0]    group_entries,
+    input  logic                               clk,
+    input  logic                               rst_n,
+           afl_tbl_wr_if.sink                  tbl,
+    // Entries, R, G and B in bits 15:0, 31:16 and 47:32
+    output logic                               entry_valid,
+    output logic           [SLOT_W-1:0]        entry_slot,
+    output logic           [TABLE_INDEX_W-1:0] entry_index,
+    output logic           [47:0]              entry_data,
     // Channel headers
-    output logic                          header_valid,
-    output logic           [SLOT_W-1:0]   header_slot,
-    output logic           [1:0]          header_channel,
-    output afl_curve_hdr_t                header
+    output logic                               header_valid,
+    output logic           [SLOT_W-1:0]        header_slot,
+    output logic           [1:0]               header_channel,
+    output afl_curve_hdr_t                     header
 );
 
   localparam int unsigned Channels = 3;
 
   // Entries
-  logic entry_write;
-  logic [6:0][47:0] gathered_q;
-  logic [2:0] position;
-
-  assign entry_write = tbl.valid && tbl.table_id == TABLE && !tbl.header &&
-      tbl.index <= TABLE_INDEX_W'(INTERVALS);
-  assign position = tbl.index[2:0];
-
-  always_ff @(posedge clk) begin
-    if (entry_write && position != 3'd7) begin
-      gathered_q[position] <= tbl.data[47:0];
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      group_valid <= 1'b0;
+      entry_valid <= 1'b0;
     end else begin
-      group_valid <= entry_write && (position == 3'd7 || tbl.index == TABLE_INDEX_W'(INTERVALS));
+      entry_valid <= tbl.valid && tbl.table_id == TABLE && !tbl.header &&
+          tbl.index <= TABLE_INDEX_W'(INTERVALS);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (entry_write) begin
-      group_slot  <= tbl.slot;
-      group_index <= GroupW'(tbl.index >> 3);
-      for (int k = 0; k < 8; k++) begin
-        if (k < 7 && 3'(k) < position) begin
-          group_entries[k] <= gathered_q[k];
-        end else begin
-          group_entries[k] <= tbl.data[47:0];
-        end
-      end
-    end
+    entry_slot  <= tbl.slot;
+    entry_index <= tbl.index;
+    entry_data  <= tbl.data[47:0];
   end
 
   // Headers: running sums of the segment sizes

@@ -1,11 +1,11 @@
 // Segmented LUT lane: one channel of one pixel through a curve
 //
 // The lane turns its input into a segment, an entry index and a fraction,
-// reads the two neighbouring entries from a curve copy banked by even and odd
-// index, and interpolates them. Code addresses take the fixed-point value
-// directly; light addresses first scale an FP32 value by the curve's U0.32
-// normalization and split the result into octaves. Every mode has the same
-// latency, LUT_LATENCY, and the RAM is read between stages 6 and 7.
+// reads the two neighbouring entries from a curve copy banked by entry index
+// modulo eight, and interpolates them. Code addresses take the fixed-point
+// value directly; light addresses first scale an FP32 value by the curve's
+// U0.32 normalization and split the result into octaves. Every mode has the
+// same latency, LUT_LATENCY, and the RAMs are read between stages 6 and 7.
 //
 // The header must hold the item's curve at stage 1 for code addresses and at
 // stage 5 for light addresses; light-address curves are fixed for a job.
@@ -26,11 +26,9 @@ module afl_lut_lane
     /* verilator lint_on UNUSEDSIGNAL */
     input  afl_curve_hdr_t              header,
     // Curve copy, read one cycle after the address
-    output logic           [WordAddrW-1:0] even_addr,
-    output logic           [WordAddrW-1:0] odd_addr,
-    input  logic           [3:0][ENTRY_W-1:0] even_word,
-    input  logic           [3:0][ENTRY_W-1:0] odd_word,
-    input  logic           [ENTRY_W-1:0]      end_entry,
+    output logic           [7:0][WordAddrW-1:0] rd_addr,
+    input  logic           [7:0][ENTRY_W-1:0]   rd_data,
+    input  logic           [ENTRY_W-1:0]        end_entry,
     output logic           [31:0]       out_value
 );
 
@@ -260,53 +258,46 @@ module afl_lut_lane
   // -------------------------------------------------------------------------
   // Stage 6: neighbours and bank addresses
   // -------------------------------------------------------------------------
+  typedef struct packed {
+    logic [2:0] first_ram;
+    logic [2:0] second_ram;
+    logic       first_end;
+    logic       second_end;
+    logic       same;
+  } pick_t;
+
   logic [IndexW-1:0] first;
   logic [IndexW-1:0] second;
-  logic [IndexW-1:0] even_index;
-  logic [IndexW-1:0] odd_index;
-  logic odd_first_q;
-  logic same_q;
-  logic even_end_q;
-  logic [1:0] even_sub_q;
-  logic [1:0] odd_sub_q;
+  pick_t pick_q6;
   logic [FracW-1:0] fraction_q6;
   logic negate_q6;
 
   assign first = index_q < address_q5.last ? index_q : address_q5.last;
   assign second = index_q + 1'b1 < address_q5.last ? index_q + 1'b1 : address_q5.last;
-  assign even_index = first[0] ? second : first;
-  assign odd_index = first[0] ? first : second;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      even_addr <= WordAddrW'(even_index >> 3);
-      odd_addr <= WordAddrW'(odd_index >> 3);
-      even_end_q <= even_index == EndIndex;
-      even_sub_q <= even_index[2:1];
-      odd_sub_q <= odd_index[2:1];
-      odd_first_q <= first[0];
-      same_q <= first == second;
+      for (int k = 0; k < 8; k++) begin
+        rd_addr[k] <= WordAddrW'(first[2:0] == 3'(k) ? first >> 3 : second >> 3);
+      end
+      pick_q6.first_ram <= first[2:0];
+      pick_q6.second_ram <= second[2:0];
+      pick_q6.first_end <= first == EndIndex;
+      pick_q6.second_end <= second == EndIndex;
+      pick_q6.same <= first == second;
       fraction_q6 <= fraction_q;
       negate_q6 <= address_q5.negate;
     end
   end
 
   // Stage 7: RAM read
-  logic odd_first_q7;
-  logic same_q7;
-  logic even_end_q7;
-  logic [1:0] even_sub_q7;
-  logic [1:0] odd_sub_q7;
+  pick_t pick_q7;
   logic [FracW-1:0] fraction_q7;
   logic negate_q7;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      odd_first_q7 <= odd_first_q;
-      same_q7 <= same_q;
-      even_end_q7 <= even_end_q;
-      even_sub_q7 <= even_sub_q;
-      odd_sub_q7 <= odd_sub_q;
+      pick_q7 <= pick_q6;
       fraction_q7 <= fraction_q6;
       negate_q7 <= negate_q6;
     end
@@ -320,13 +311,11 @@ module afl_lut_lane
 
   always_ff @(posedge clk) begin
     if (en) begin
-      logic [ENTRY_W-1:0] even_entry;
-      logic [ENTRY_W-1:0] odd_entry;
-      even_entry = even_end_q7 ? end_entry : even_word[even_sub_q7];
-      odd_entry = odd_word[odd_sub_q7];
-      entry0_q <= odd_first_q7 ? odd_entry : even_entry;
-      entry1_q <= same_q7 ? (odd_first_q7 ? odd_entry : even_entry) :
-          (odd_first_q7 ? even_entry : odd_entry);
+      logic [ENTRY_W-1:0] first_entry;
+      first_entry = pick_q7.first_end ? end_entry : rd_data[pick_q7.first_ram];
+      entry0_q <= first_entry;
+      entry1_q <= pick_q7.same ? first_entry :
+          pick_q7.second_end ? end_entry : rd_data[pick_q7.second_ram];
       fraction_q8 <= fraction_q7;
       negate_q8 <= negate_q7;
     end

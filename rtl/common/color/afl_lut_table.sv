@@ -14,26 +14,24 @@ module afl_lut_table
            afl_tbl_wr_if.sink                                 tbl,
     output afl_curve_hdr_t [2:0]                              header,
     input  logic                                              rd_en,
-    input  logic           [LANES-1:0][2:0][WordAddrW-1:0]     even_addr,
-    input  logic           [LANES-1:0][2:0][WordAddrW-1:0]     odd_addr,
-    output logic           [LANES-1:0][2:0][3:0][ENTRY_W-1:0]  even_word,
-    output logic           [LANES-1:0][2:0][3:0][ENTRY_W-1:0]  odd_word,
-    output logic           [LANES-1:0][2:0][ENTRY_W-1:0]       end_entry
+    input  logic           [LANES-1:0][2:0][7:0][WordAddrW-1:0] rd_addr,
+    output logic           [LANES-1:0][2:0][7:0][ENTRY_W-1:0]   rd_data,
+    output logic           [LANES-1:0][2:0][ENTRY_W-1:0]        end_entry
 );
 
-  localparam int unsigned GroupW = $clog2(INTERVALS / 8 + 1);
-
-  logic group_valid;
+  logic entry_valid;
   // The job curves have no slot.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SLOT_W-1:0] group_slot;
+  logic [SLOT_W-1:0] entry_slot;
   logic [SLOT_W-1:0] header_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [GroupW-1:0] group_index;
-  logic [7:0][47:0] group_entries;
+  logic [TABLE_INDEX_W-1:0] entry_index;
+  logic [47:0] entry_data;
   logic header_valid;
   logic [1:0] header_channel;
   afl_curve_hdr_t captured;
+  logic at_end;
+  logic [7:0] mask;
 
   afl_lut_capture #(
       .TABLE    (TABLE),
@@ -42,15 +40,18 @@ module afl_lut_table
       .clk           (clk),
       .rst_n         (rst_n),
       .tbl           (tbl),
-      .group_valid   (group_valid),
-      .group_slot    (group_slot),
-      .group_index   (group_index),
-      .group_entries (group_entries),
+      .entry_valid   (entry_valid),
+      .entry_slot    (entry_slot),
+      .entry_index   (entry_index),
+      .entry_data    (entry_data),
       .header_valid  (header_valid),
       .header_slot   (header_slot),
       .header_channel(header_channel),
       .header        (captured)
   );
+
+  assign at_end = entry_index == TABLE_INDEX_W'(INTERVALS);
+  assign mask = entry_valid && !at_end ? 8'd1 << entry_index[2:0] : '0;
 
   always_ff @(posedge clk) begin
     if (header_valid) begin
@@ -60,26 +61,18 @@ module afl_lut_table
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     for (genvar c = 0; c < 3; c++) begin : g_channel
-      logic [7:0][ENTRY_W-1:0] entries;
-
-      always_comb begin
-        for (int k = 0; k < 8; k++) begin
-          entries[k] = group_entries[k][ENTRY_W*c+:ENTRY_W];
-        end
-      end
-
       afl_lut_bank #(
           .INTERVALS(INTERVALS)
       ) u_bank (
           .clk       (clk),
-          .wr_en     (group_valid),
-          .wr_group  (group_index),
-          .wr_entries(entries),
+          .wr_mask   (mask),
+          .wr_addr   (WordAddrW'(entry_index >> 3)),
+          .wr_entries({8{entry_data[ENTRY_W*c+:ENTRY_W]}}),
+          .end_en    (entry_valid && at_end),
+          .end_value (entry_data[ENTRY_W*c+:ENTRY_W]),
           .rd_en     (rd_en),
-          .even_addr (even_addr[lane][c]),
-          .odd_addr  (odd_addr[lane][c]),
-          .even_word (even_word[lane][c]),
-          .odd_word  (odd_word[lane][c]),
+          .rd_addr   (rd_addr[lane][c]),
+          .rd_data   (rd_data[lane][c]),
           .end_entry (end_entry[lane][c])
       );
     end
