@@ -183,11 +183,6 @@ module afl_in_color_curves
   logic current_set_q;
   logic [SLOT_W-1:0] current_slot_q;
 
-  for (genvar set = 0; set < Sets; set++) begin : g_state
-    assign held[set] = tag_valid_q[set] && !(copying_q && copy_set_q == 1'(set));
-    assign free[set] = in_flight_q[set] == '0 && !(copying_q && copy_set_q == 1'(set));
-  end
-
   // Input grant
   logic [Sets-1:0] hit;
 
@@ -195,6 +190,15 @@ module afl_in_color_curves
     for (int set = 0; set < Sets; set++) begin
       hit[set] = held[set] && tag_slot_q[set] == request_slot;
     end
+  end
+
+  // A set is free for a copy when no quad uses it. The set that the quad at
+  // the input hits counts as used, even before the quad is taken, because
+  // the count only rises a clock after the grant.
+  for (genvar set = 0; set < Sets; set++) begin : g_state
+    assign held[set] = tag_valid_q[set] && !(copying_q && copy_set_q == 1'(set));
+    assign free[set] = in_flight_q[set] == '0 && !(copying_q && copy_set_q == 1'(set)) &&
+        !(request && hit[set]);
   end
 
   assign grant = request && hit != '0;
