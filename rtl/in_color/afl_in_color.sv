@@ -22,7 +22,7 @@ module afl_in_color (
   typedef struct packed {
     afl_quad_t quad;
     logic      fp16_source;
-    logic      curves;  // holds a working set
+    logic      curves;       // holds a working set
     logic      set;
   } side_t;
 
@@ -166,8 +166,8 @@ module afl_in_color (
       .grant         (grant),
       .grant_set     (grant_set),
       .acquire       (acquire),
-      .retire       (retire),
-      .retire_set   (retire_set),
+      .retire        (retire),
+      .retire_set    (retire_set),
       .eotf_header   (eotf_header),
       .tone_header   (tone_header),
       .rd_en         (advance),
@@ -407,7 +407,7 @@ module afl_in_color (
         .in_value (yuv_in),
         .out_value(yuv_out)
     );
-    assign computed[SEG_YUV][lane][3] = '0;
+    assign computed[SEG_YUV][lane][3]  = '0;
     assign computed[SEG_EOTF][lane][3] = '0;
 
     // Domain change: codes to FP16, held as FP32
@@ -454,7 +454,7 @@ module afl_in_color (
       assign computed[SEG_LMS][lane][c] = fp32_handle(lms_raw[lane][c], pre_mode[SEG_LMS]);
     end
     assign computed[SEG_LMS][lane][3] = '0;
-    assign computed[SEG_PQ][lane][3] = '0;
+    assign computed[SEG_PQ][lane][3]  = '0;
 
     // L'M'S' to ICtCp
     afl_mat34_fixed #(
@@ -497,7 +497,7 @@ module afl_in_color (
         .out_value(back_out)
     );
     assign computed[SEG_LMS_BACK][lane][3] = '0;
-    assign computed[SEG_LINEAR][lane][3] = '0;
+    assign computed[SEG_LINEAR][lane][3]   = '0;
 
     // LMS to RGB, and FP16 rounding of everything else
     afl_mat34_float #(
@@ -512,9 +512,9 @@ module afl_in_color (
     );
 
     for (genvar c = 0; c < 3; c++) begin : g_rgb_handle
-      assign computed[SEG_RGB][lane][c] = pre_rgb_en ?
-          {16'd0, fp16_handle(rgb_raw[lane][c][15:0], pre_mode[SEG_RGB])} :
-          {16'd0, rgb_raw[lane][c][15:0]};
+      assign computed[SEG_RGB][lane][c] = pre_rgb_en ? {16'd0, fp16_handle(
+          rgb_raw[lane][c][15:0], pre_mode[SEG_RGB]
+      )} : {16'd0, rgb_raw[lane][c][15:0]};
     end
     assign computed[SEG_RGB][lane][3] = '0;
   end

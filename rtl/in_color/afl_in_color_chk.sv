@@ -27,8 +27,11 @@ module afl_in_color_chk (
 
   // Warnings are one-cycle pulses with a known value
   a_warning_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown(warn_fitp_csc0) && !$isunknown(warn_bitp_csc1));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      warn_fitp_csc0
+  ) && !$isunknown(
+      warn_bitp_csc1
+  ));
 
   // Items leave in order, so outputs never outnumber inputs
   int accepted;

@@ -12,34 +12,34 @@ module afl_in_color_curves
   import afl_pkg::*;
   import afl_color_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-           afl_tbl_wr_if.sink                             tbl,
-    input  logic                                          job_start,
-    input  logic                                          job_active,
-    input  logic           [NUM_SLOTS-1:0]                needs,  // slot uses EOTF or tone curve
+    input logic clk,
+    input logic rst_n,
+    afl_tbl_wr_if.sink tbl,
+    input logic job_start,
+    input logic job_active,
+    input logic [NUM_SLOTS-1:0] needs,  // slot uses EOTF or tone curve
     // Input side: set for the quad at the input
-    input  logic                                          request,
-    input  logic           [SLOT_W-1:0]                   request_slot,
-    output logic                                          grant,
-    output logic                                          grant_set,
-    input  logic                                          acquire,  // quad taken with grant_set
-    input  logic                                          retire,  // a quad left the lookups
-    input  logic                                          retire_set,
+    input logic request,
+    input logic [SLOT_W-1:0] request_slot,
+    output logic grant,
+    output logic grant_set,
+    input logic acquire,  // quad taken with grant_set
+    input logic retire,  // a quad left the lookups
+    input logic retire_set,
     // Headers per slot
-    output afl_curve_hdr_t [NUM_SLOTS-1:0][2:0]           eotf_header,
-    output afl_curve_hdr_t [NUM_SLOTS-1:0]                tone_header,
+    output afl_curve_hdr_t [NUM_SLOTS-1:0][2:0] eotf_header,
+    output afl_curve_hdr_t [NUM_SLOTS-1:0] tone_header,
     // EOTF lookups; the set is given with the addresses
-    input  logic                                          rd_en,
-    input  logic                                          eotf_set,
-    input  logic           [PPC-1:0][2:0][7:0][5:0]         eotf_rd_addr,
-    output logic           [PPC-1:0][2:0][7:0][ENTRY_W-1:0] eotf_rd_data,
-    output logic           [PPC-1:0][2:0][ENTRY_W-1:0]      eotf_end_entry,
+    input logic rd_en,
+    input logic eotf_set,
+    input logic [PPC-1:0][2:0][7:0][5:0] eotf_rd_addr,
+    output logic [PPC-1:0][2:0][7:0][ENTRY_W-1:0] eotf_rd_data,
+    output logic [PPC-1:0][2:0][ENTRY_W-1:0] eotf_end_entry,
     // Tone lookups
-    input  logic                                          tone_set,
-    input  logic           [PPC-1:0][7:0][6:0]              tone_rd_addr,
-    output logic           [PPC-1:0][7:0][ENTRY_W-1:0]      tone_rd_data,
-    output logic           [PPC-1:0][ENTRY_W-1:0]           tone_end_entry
+    input logic tone_set,
+    input logic [PPC-1:0][7:0][6:0] tone_rd_addr,
+    output logic [PPC-1:0][7:0][ENTRY_W-1:0] tone_rd_data,
+    output logic [PPC-1:0][ENTRY_W-1:0] tone_end_entry
 );
 
   localparam int unsigned EotfGroups = 65;
@@ -221,7 +221,7 @@ module afl_in_color_curves
           above = 1'b1;
           next_found = 1'b1;
         end else if (!above) begin
-          next_slot = SLOT_W'(s);
+          next_slot  = SLOT_W'(s);
           next_found = 1'b1;
         end
       end

@@ -6,22 +6,22 @@ module afl_in_color_stage #(
     parameter int unsigned LATENCY = 1,
     parameter bit          ALPHA   = 1'b0  // the arithmetic also gives alpha
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     en,
-    input  logic                                     in_valid,
-    input  logic                [      SIDE_W-1:0]   in_side,
-    input  logic [afl_pkg::PPC-1:0][3:0][31:0]       in_value,
-    input  logic                                     in_enable,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               en,
+    input  logic                               in_valid,
+    input  logic [      SIDE_W-1:0]            in_side,
+    input  logic [afl_pkg::PPC-1:0][3:0][31:0] in_value,
+    input  logic                               in_enable,
     // Arithmetic result, LATENCY clocks after the input
-    input  logic [afl_pkg::PPC-1:0][3:0][31:0]       computed,
-    output logic                                     pre_valid,
-    output logic                [      SIDE_W-1:0]   pre_side,
-    output logic                                     pre_enable,
-    output logic [afl_pkg::PPC-1:0][3:0][31:0]       pre_value,
-    output logic                                     out_valid,
-    output logic                [      SIDE_W-1:0]   out_side,
-    output logic [afl_pkg::PPC-1:0][3:0][31:0]       out_value
+    input  logic [afl_pkg::PPC-1:0][3:0][31:0] computed,
+    output logic                               pre_valid,
+    output logic [      SIDE_W-1:0]            pre_side,
+    output logic                               pre_enable,
+    output logic [afl_pkg::PPC-1:0][3:0][31:0] pre_value,
+    output logic                               out_valid,
+    output logic [      SIDE_W-1:0]            out_side,
+    output logic [afl_pkg::PPC-1:0][3:0][31:0] out_value
 );
   import afl_pkg::PPC;
 

@@ -7,21 +7,21 @@ module afl_in_color_tone
   import afl_pkg::*;
   import afl_color_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              en,
-    input  logic                              enable,
+    input logic clk,
+    input logic en,
+    input logic enable,
     // The reserved fields are not read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  afl_tm_cfg_t                       tone,
+    input afl_tm_cfg_t tone,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [1:0][24:0]        gap_inverse,  // floor(2^24 / d) of the two gaps
-    input  afl_curve_hdr_t                    header,
-    input  logic           [2:0][P_W-1:0]     in_value,
+    input logic [1:0][24:0] gap_inverse,  // floor(2^24 / d) of the two gaps
+    input afl_curve_hdr_t header,
+    input logic [2:0][P_W-1:0] in_value,
     // Tone curve copy
-    output logic           [7:0][6:0]         rd_addr,
-    input  logic           [7:0][ENTRY_W-1:0] rd_data,
-    input  logic           [ENTRY_W-1:0]      end_entry,
-    output logic           [2:0][P_W-1:0]     out_value
+    output logic [7:0][6:0] rd_addr,
+    input logic [7:0][ENTRY_W-1:0] rd_data,
+    input logic [ENTRY_W-1:0] end_entry,
+    output logic [2:0][P_W-1:0] out_value
 );
 
   localparam int unsigned QuotientLatency = 19;
@@ -45,12 +45,12 @@ module afl_in_color_tone
   } pick_e;
 
   typedef struct packed {
-    logic                  enable;
-    logic [2:0][P_W-1:0]   value;
-    logic [1:0]            mode;
-    afl_tm_region_t [2:0]  region;  // low, mid, high
-    pick_e                 pick;
-    logic [15:0]           blend;
+    logic                 enable;
+    logic [2:0][P_W-1:0]  value;
+    logic [1:0]           mode;
+    afl_tm_region_t [2:0] region;  // low, mid, high
+    pick_e                pick;
+    logic [15:0]          blend;
   } item_t;
 
   // Tone curve
@@ -103,8 +103,8 @@ module afl_in_color_tone
       low_product = 42'(low_gap) * 42'(gap_inverse[0]);
       high_product = 42'(high_gap) * 42'(gap_inverse[1]);
       item_q[0].enable <= enable;
-      item_q[0].value <= in_value;
-      item_q[0].mode <= tone.cc_mode;
+      item_q[0].value  <= in_value;
+      item_q[0].mode   <= tone.cc_mode;
       item_q[0].region <= {tone.ht, tone.mt, tone.lt};
       if (16'(x) <= tone.lt_end) begin
         item_q[0].pick <= PICK_LOW;
@@ -149,7 +149,7 @@ module afl_in_color_tone
     if (en) begin
       logic [23:0] larger;
       logic [23:0] smaller;
-      larger = mapped_value > original ? mapped_value : original;
+      larger  = mapped_value > original ? mapped_value : original;
       smaller = mapped_value > original ? original : mapped_value;
       fixed_q <= 1'b0;
       fixed_ratio_q <= RatioOne;
@@ -287,7 +287,7 @@ module afl_in_color_tone
       for (int k = 0; k < 2; k++) begin
         logic [P_W-1:0] chroma;
         chroma = k == 0 ? item.value[0] : item.value[2];
-        chroma_low_q[k] <= $signed(chroma) * $signed({1'b0, factor[9:0]});
+        chroma_low_q[k]  <= $signed(chroma) * $signed({1'b0, factor[9:0]});
         chroma_high_q[k] <= $signed(chroma) * $signed({1'b0, factor[18:10]});
       end
     end
@@ -297,7 +297,7 @@ module afl_in_color_tone
     if (en) begin
       for (int k = 0; k < 2; k++) begin
         chroma_q[k] <= (($signed((P_W + 20)'(chroma_high_q[k])) <<< 10) +
-            (P_W + 20)'(chroma_low_q[k]) + (P_W + 20)'(32768)) >>> 16;
+                        (P_W + 20)'(chroma_low_q[k]) + (P_W + 20)'(32768)) >>> 16;
       end
     end
   end
@@ -320,7 +320,7 @@ module afl_in_color_tone
           end else begin
             saturated = chroma_q[k][P_W-1:0];
           end
-          out_value[k == 0 ? 0 : 2] <= saturated;
+          out_value[k==0?0 : 2] <= saturated;
         end
       end
     end

@@ -5,10 +5,10 @@
 module afl_in_color_tone_setup
   import afl_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                start,
-    input  afl_tm_cfg_t [NUM_SLOTS-1:0]         tone,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   start,
+    input  afl_tm_cfg_t [NUM_SLOTS-1:0]            tone,
     output logic        [NUM_SLOTS-1:0][1:0][24:0] gap_inverse
 );
 

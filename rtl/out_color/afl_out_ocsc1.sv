@@ -5,13 +5,13 @@ module afl_out_ocsc1
   import afl_out_pkg::*;
   import afl_color_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    en,
-    input  logic                                    enable,
-    input  afl_mat34_t                              matrix,
-    input  afl_drain_t                              in_item,
-    input  logic       [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0]   in_code,
-    output afl_drain_t                              out_item
+    input  logic                                                 clk,
+    input  logic                                                 en,
+    input  logic                                                 enable,
+    input  afl_mat34_t                                           matrix,
+    input  afl_drain_t                                           in_item,
+    input  logic       [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0] in_code,
+    output afl_drain_t                                           out_item
 );
 
   logic [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0] result;

@@ -7,19 +7,19 @@ module afl_out_oetf
   import afl_out_pkg::*;
   import afl_color_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     en,
-    input  logic                                     enable,
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        en,
+    input  logic                                                        enable,
     // Only the LUT settings and the threshold are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  afl_oetf_cfg_t                            oetf_cfg,
+    input  afl_oetf_cfg_t                                               oetf_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [31:0]                     norm,
-           afl_tbl_wr_if.sink                        tbl,
-    input  afl_drain_t                               in_item,
-    output afl_drain_t                               out_item,
-    output logic          [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0] out_code
+    input  logic              [   31:0]                                 norm,
+           afl_tbl_wr_if.sink                                           tbl,
+    input  afl_drain_t                                                  in_item,
+    output afl_drain_t                                                  out_item,
+    output logic              [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0] out_code
 );
 
   // T 2^-13 as an FP16 magnitude; T has at most six bits, so it is exact

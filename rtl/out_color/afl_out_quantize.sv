@@ -139,8 +139,8 @@ module afl_out_quantize
     if (en) begin
       product_q <= fixed_q ? {doubled_q[CODE_W:1], doubled_q[0], {(FracW - 1) {doubled_q[0]}}} :
           shifted - ProductW'(scale_q);
-      round_q2  <= round_q;
-      fp16_q2   <= fp16_q1;
+      round_q2 <= round_q;
+      fp16_q2 <= fp16_q1;
     end
   end
 

@@ -82,7 +82,9 @@ module tb_afl_lut_lane_case
   // past the FP16 range
   function automatic bit [31:0] random_light();
     bit [15:0] half;
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0: return 32'h7F80_0000 | (32'($urandom_range(0, 1)) << 31);
       1: return 32'h7FC0_0000;
       2: return '0;
@@ -97,13 +99,14 @@ module tb_afl_lut_lane_case
 
   function automatic longint random_code(int unsigned width);
     longint limit = 64'sd1 <<< width;
-    case ($urandom_range(0, 7))
+    case ($urandom_range(
+        0, 7
+    ))
       0: return -longint'($urandom_range(0, 1000));
       1: return limit + longint'($urandom_range(0, 5000));
       2: return limit - 1;
       3: return -limit - longint'($urandom_range(0, 100));
-      default:
-      return longint'({$urandom(), $urandom()} % (2 * limit)) - (limit / 2);
+      default: return longint'({$urandom(), $urandom()} % (2 * limit)) - (limit / 2);
     endcase
   endfunction
 
@@ -156,7 +159,7 @@ module tb_afl_lut_lane_case
     end
     @(negedge clk);
     wr_mask = '0;
-    end_en = 1'b0;
+    end_en  = 1'b0;
 
     // Vectors, with the lane stalled at random
     for (int n = 0; n < VECTORS + Latency; n++) begin
@@ -174,9 +177,17 @@ module tb_afl_lut_lane_case
         if (ADDR == LUT_ADDR_LIGHT) begin
           set.norm = $urandom_range(0, 3) == 0 ? 32'h8000_0000 : $urandom();
           in_value = random_light();
-          expected.push_back(afl_ref_color::light_lookup(curve, 0, in_value, set.norm, set.interp,
-                                                         set.mirror, kind, set.direct,
-                                                         set.direct_round));
+          expected.push_back(afl_ref_color::light_lookup(
+                             curve,
+                             0,
+                             in_value,
+                             set.norm,
+                             set.interp,
+                             set.mirror,
+                             kind,
+                             set.direct,
+                             set.direct_round
+                             ));
         end else begin
           int unsigned width;
           int unsigned valid;
@@ -186,9 +197,18 @@ module tb_afl_lut_lane_case
           set.last = last_index(11'(valid), 11'(INTERVALS));
           value = random_code(width);
           in_value = 32'(value);
-          expected.push_back(afl_ref_color::code_lookup(curve, 0, value, width, valid, set.interp,
-                                                        set.mirror, kind, set.direct,
-                                                        set.direct_round));
+          expected.push_back(afl_ref_color::code_lookup(
+                             curve,
+                             0,
+                             value,
+                             width,
+                             valid,
+                             set.interp,
+                             set.mirror,
+                             kind,
+                             set.direct,
+                             set.direct_round
+                             ));
         end
         if (!feed) begin
           void'(expected.pop_back());
@@ -201,7 +221,7 @@ module tb_afl_lut_lane_case
         longint want;
         longint got;
         want = expected.pop_front();
-        got = RESULT == LUT_RESULT_FP32 ? longint'(out_value) : longint'($signed(out_value));
+        got  = RESULT == LUT_RESULT_FP32 ? longint'(out_value) : longint'($signed(out_value));
         if (RESULT == LUT_RESULT_FP32) begin
           want = want & 64'hFFFF_FFFF;
         end

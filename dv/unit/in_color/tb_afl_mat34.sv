@@ -77,7 +77,9 @@ module tb_afl_mat34;
   } result_t;
 
   function automatic int random_coefficient();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0: return 32'h7FFF_FFFF;
       1: return 32'h8000_0000;
       2: return 0;
@@ -88,7 +90,9 @@ module tb_afl_mat34;
 
   function automatic longint random_fixed(int width);
     longint top = (64'sd1 <<< (width - 1)) - 1;
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: return top;
       1: return -top - 1;
       default: return longint'({$urandom(), $urandom()}) % (top + 1);
@@ -98,7 +102,9 @@ module tb_afl_mat34;
   // FP32 values of the pipeline: multiples of 2^-44 below 2^16, and specials
   function automatic bit [31:0] random_light();
     bit [31:0] value;
-    case ($urandom_range(0, 11))
+    case ($urandom_range(
+        0, 11
+    ))
       0: return 32'h7F80_0000 | (32'($urandom_range(0, 1)) << 31);
       1: return 32'h7FC0_0000;
       2: return 32'($urandom_range(0, 1)) << 31;
@@ -132,7 +138,7 @@ module tb_afl_mat34;
         bit [31:0] lights[3];
         result_t want;
         bit feed;
-        feed = n < Vectors;
+        feed   = n < Vectors;
         enable = $urandom_range(0, 7) != 0;
         foreach (coefficients[i]) begin
           coefficients[i] = random_coefficient();
@@ -167,12 +173,25 @@ module tb_afl_mat34;
         result_t want;
         want = expected_fixed.pop_front();
         for (int c = 0; c < 3; c++) begin
-          if (longint'($signed(code_out[c])) != want.code[c] ||
-              longint'($signed(p_out[c])) != want.p[c]) begin
+          if (longint'($signed(
+                  code_out[c]
+              )) != want.code[c] || longint'($signed(
+                  p_out[c]
+              )) != want.p[c]) begin
             errors++;
-            if (errors < 10) $error("fixed matrix row %0d: got %0d and %0d, expected %0d and %0d",
-                                    c, $signed(code_out[c]), $signed(p_out[c]), want.code[c],
-                                    want.p[c]);
+            if (errors < 10)
+              $error(
+                  "fixed matrix row %0d: got %0d and %0d, expected %0d and %0d",
+                  c,
+                  $signed(
+                      code_out[c]
+                  ),
+                  $signed(
+                      p_out[c]
+                  ),
+                  want.code[c],
+                  want.p[c]
+              );
           end
         end
       end
@@ -183,8 +202,15 @@ module tb_afl_mat34;
         for (int c = 0; c < 3; c++) begin
           if (light_out[c] != want.light[c] || half_out[c][15:0] != want.half[c]) begin
             errors++;
-            if (errors < 10) $error("float matrix row %0d: got %h and %h, expected %h and %h", c,
-                                    light_out[c], half_out[c][15:0], want.light[c], want.half[c]);
+            if (errors < 10)
+              $error(
+                  "float matrix row %0d: got %h and %h, expected %h and %h",
+                  c,
+                  light_out[c],
+                  half_out[c][15:0],
+                  want.light[c],
+                  want.half[c]
+              );
           end
         end
       end

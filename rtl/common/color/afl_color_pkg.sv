@@ -39,8 +39,8 @@ package afl_color_pkg;
     logic        interp;
     logic        direct;
     logic        direct_round;
-    logic [10:0] last;  // last valid index
-    logic [31:0] norm;  // U0.32, light addresses only
+    logic [10:0] last;          // last valid index
+    logic [31:0] norm;          // U0.32, light addresses only
   } afl_lut_set_t;
 
   localparam int unsigned LUT_LATENCY = 13;
@@ -62,7 +62,8 @@ package afl_color_pkg;
   endfunction
 
   // Last valid index from a valid-entry count, 0 meaning all
-  function automatic logic [10:0] last_index(input logic [10:0] valid, input logic [10:0] intervals);
+  function automatic logic [10:0] last_index(input logic [10:0] valid,
+                                             input logic [10:0] intervals);
     if (valid == '0 || valid > intervals) begin
       return intervals;
     end

@@ -5,20 +5,20 @@
 module afl_lut_bank
   import afl_color_pkg::*;
 #(
-    parameter int unsigned  INTERVALS = 512,
+    parameter  int unsigned INTERVALS = 512,
     localparam int unsigned Words     = INTERVALS / 8,
     localparam int unsigned WordAddrW = $clog2(Words)
 ) (
-    input  logic                                 clk,
-    input  logic [7:0]                           wr_mask,
-    input  logic [WordAddrW-1:0]                 wr_addr,
-    input  logic [7:0][ENTRY_W-1:0]              wr_entries,
-    input  logic                                 end_en,
-    input  logic [ENTRY_W-1:0]                   end_value,
-    input  logic                                 rd_en,
-    input  logic [7:0][WordAddrW-1:0]            rd_addr,
-    output logic [7:0][ENTRY_W-1:0]              rd_data,
-    output logic [ENTRY_W-1:0]                   end_entry
+    input  logic                                clk,
+    input  logic [          7:0]                wr_mask,
+    input  logic [WordAddrW-1:0]                wr_addr,
+    input  logic [          7:0][  ENTRY_W-1:0] wr_entries,
+    input  logic                                end_en,
+    input  logic [  ENTRY_W-1:0]                end_value,
+    input  logic                                rd_en,
+    input  logic [          7:0][WordAddrW-1:0] rd_addr,
+    output logic [          7:0][  ENTRY_W-1:0] rd_data,
+    output logic [  ENTRY_W-1:0]                end_entry
 );
 
   for (genvar k = 0; k < 8; k++) begin : g_ram

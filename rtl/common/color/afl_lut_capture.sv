@@ -9,19 +9,19 @@ module afl_lut_capture
     parameter afl_table_e  TABLE     = TABLE_FITP,
     parameter int unsigned INTERVALS = 512
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-           afl_tbl_wr_if.sink                  tbl,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+           afl_tbl_wr_if.sink                     tbl,
     // Entries, R, G and B in bits 15:0, 31:16 and 47:32
-    output logic                               entry_valid,
-    output logic           [SLOT_W-1:0]        entry_slot,
-    output logic           [TABLE_INDEX_W-1:0] entry_index,
-    output logic           [47:0]              entry_data,
+    output logic                                  entry_valid,
+    output logic              [       SLOT_W-1:0] entry_slot,
+    output logic              [TABLE_INDEX_W-1:0] entry_index,
+    output logic              [             47:0] entry_data,
     // Channel headers
-    output logic                               header_valid,
-    output logic           [SLOT_W-1:0]        header_slot,
-    output logic           [1:0]               header_channel,
-    output afl_curve_hdr_t                     header
+    output logic                                  header_valid,
+    output logic              [       SLOT_W-1:0] header_slot,
+    output logic              [              1:0] header_channel,
+    output afl_curve_hdr_t                        header
 );
 
   localparam int unsigned Channels = 3;
@@ -69,7 +69,7 @@ module afl_lut_capture
         step_q[c] <= '0;
         sum_q[c]  <= '0;
       end else if (busy_q[c]) begin
-        header_q[c].lns[step_q[c][3:0]]  <= word_q[c][LNS_W*step_q[c][3:0]+:LNS_W];
+        header_q[c].lns[step_q[c][3:0]] <= word_q[c][LNS_W*step_q[c][3:0]+:LNS_W];
         header_q[c].base[step_q[c][3:0]] <= sum_q[c][BASE_W-1:0];
         sum_q[c] <= sum_q[c] + ((BASE_W + 1)'(1) << word_q[c][LNS_W*step_q[c][3:0]+:LNS_W]);
         step_q[c] <= step_q[c] + 5'd1;

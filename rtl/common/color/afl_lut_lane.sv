@@ -12,24 +12,24 @@
 module afl_lut_lane
   import afl_color_pkg::*;
 #(
-    parameter afl_lut_addr_e   ADDR      = LUT_ADDR_CODE16,
-    parameter afl_lut_result_e RESULT    = LUT_RESULT_P,
-    parameter int unsigned     INTERVALS = 512,
-    localparam int unsigned    WordAddrW = $clog2(INTERVALS / 8)
+    parameter  afl_lut_addr_e   ADDR      = LUT_ADDR_CODE16,
+    parameter  afl_lut_result_e RESULT    = LUT_RESULT_P,
+    parameter  int unsigned     INTERVALS = 512,
+    localparam int unsigned     WordAddrW = $clog2(INTERVALS / 8)
 ) (
-    input  logic                        clk,
-    input  logic                        en,
-    input  logic           [31:0]       in_value,  // code or P sign-extended, or FP32
+    input logic clk,
+    input logic en,
+    input logic [31:0] in_value,  // code or P sign-extended, or FP32
     // Code addresses have no normalization.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  afl_lut_set_t                set,
+    input afl_lut_set_t set,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  afl_curve_hdr_t              header,
+    input afl_curve_hdr_t header,
     // Curve copy, read one cycle after the address
-    output logic           [7:0][WordAddrW-1:0] rd_addr,
-    input  logic           [7:0][ENTRY_W-1:0]   rd_data,
-    input  logic           [ENTRY_W-1:0]        end_entry,
-    output logic           [31:0]       out_value
+    output logic [7:0][WordAddrW-1:0] rd_addr,
+    input logic [7:0][ENTRY_W-1:0] rd_data,
+    input logic [ENTRY_W-1:0] end_entry,
+    output logic [31:0] out_value
 );
 
   localparam int unsigned FracW = ADDR == LUT_ADDR_CODE16 ? 12 : 20;
@@ -38,15 +38,15 @@ module afl_lut_lane
   localparam logic [IndexW-1:0] EndIndex = IndexW'(INTERVALS);
 
   typedef struct packed {
-    logic              negate;
-    logic              at_end;
-    logic              direct;
-    logic              direct_round;
-    logic              interp;
-    logic [10:0]       last;
-    logic [3:0]        segment;
-    logic [FracW-1:0]  position;
-    logic [31:0]       raw;  // m for code addresses, U for light addresses
+    logic             negate;
+    logic             at_end;
+    logic             direct;
+    logic             direct_round;
+    logic             interp;
+    logic [10:0]      last;
+    logic [3:0]       segment;
+    logic [FracW-1:0] position;
+    logic [31:0]      raw;           // m for code addresses, U for light addresses
   } address_t;
 
   // -------------------------------------------------------------------------
@@ -120,7 +120,7 @@ module afl_lut_lane
     // Stage 4: octave segment and position
     always_ff @(posedge clk) begin
       if (en) begin
-        logic [4:0] lead;
+        logic [ 4:0] lead;
         // The leading one and the bits below the position are dropped.
         /* verilator lint_off UNUSEDSIGNAL */
         logic [31:0] normal;
@@ -155,7 +155,7 @@ module afl_lut_lane
       if (en) begin
         logic negative;
         logic [31:0] magnitude;
-        negative = in_value[31];
+        negative  = in_value[31];
         magnitude = !negative ? in_value : set.mirror ? -in_value : '0;
         address_q1.negate <= negative && set.mirror;
         address_q1.at_end <= magnitude >= (32'd1 << ValueW);
@@ -204,7 +204,7 @@ module afl_lut_lane
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign early_magnitude = !in_value[31] ? in_value : set.mirror ? -in_value : '0;
-    assign early_segment = early_magnitude[ValueW-1-:4];
+    assign early_segment   = early_magnitude[ValueW-1-:4];
 
     always_ff @(posedge clk) begin
       if (en) begin
@@ -218,7 +218,7 @@ module afl_lut_lane
     end
 
     // Stage 4 registers hold the item, one behind the copies above
-    logic [LNS_W-1:0] lns_q4;
+    logic [ LNS_W-1:0] lns_q4;
     logic [BASE_W-1:0] base_q4;
 
     always_ff @(posedge clk) begin
@@ -234,10 +234,10 @@ module afl_lut_lane
 
   always_ff @(posedge clk) begin
     if (en) begin
-      logic [FracW+6:0] scaled;
+      logic [ FracW+6:0] scaled;
       logic [IndexW-1:0] index;
       scaled = (FracW + 7)'(address_q4.position) << lns;
-      index = IndexW'(base) + IndexW'(scaled >> FracW);
+      index  = IndexW'(base) + IndexW'(scaled >> FracW);
       fraction_q <= address_q4.interp ? scaled[FracW-1:0] : '0;
       if (address_q4.direct) begin
         fraction_q <= '0;
@@ -272,7 +272,7 @@ module afl_lut_lane
   logic [FracW-1:0] fraction_q6;
   logic negate_q6;
 
-  assign first = index_q < address_q5.last ? index_q : address_q5.last;
+  assign first  = index_q < address_q5.last ? index_q : address_q5.last;
   assign second = index_q + 1'b1 < address_q5.last ? index_q + 1'b1 : address_q5.last;
 
   always_ff @(posedge clk) begin
@@ -402,7 +402,7 @@ module afl_lut_lane
 
     always_ff @(posedge clk) begin
       if (en) begin
-        logic [SumW-1:0] magnitude;
+        logic [ SumW-1:0] magnitude;
         logic [LeadW-1:0] lead;
         magnitude = sum_q[SumW-1] ? SumW'(-sum_q) : SumW'(sum_q);
         lead = '0;
@@ -466,7 +466,7 @@ module afl_lut_lane
 
     always_ff @(posedge clk) begin
       if (en) begin
-        product_q <= delta_q * $signed({1'b0, fraction_q9});
+        product_q  <= delta_q * $signed({1'b0, fraction_q9});
         entry0_q10 <= entry0_q9;
         negate_q10 <= negate_q9;
       end

@@ -4,19 +4,19 @@ module afl_lut_table
   import afl_pkg::*;
   import afl_color_pkg::*;
 #(
-    parameter afl_table_e   TABLE     = TABLE_FITP,
-    parameter int unsigned  LANES     = 4,
-    parameter int unsigned  INTERVALS = 512,
+    parameter  afl_table_e  TABLE     = TABLE_FITP,
+    parameter  int unsigned LANES     = 4,
+    parameter  int unsigned INTERVALS = 512,
     localparam int unsigned WordAddrW = $clog2(INTERVALS / 8)
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-           afl_tbl_wr_if.sink                                 tbl,
-    output afl_curve_hdr_t [2:0]                              header,
-    input  logic                                              rd_en,
-    input  logic           [LANES-1:0][2:0][7:0][WordAddrW-1:0] rd_addr,
-    output logic           [LANES-1:0][2:0][7:0][ENTRY_W-1:0]   rd_data,
-    output logic           [LANES-1:0][2:0][ENTRY_W-1:0]        end_entry
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+           afl_tbl_wr_if.sink                                              tbl,
+    output afl_curve_hdr_t    [      2:0]                                  header,
+    input  logic                                                           rd_en,
+    input  logic              [LANES-1:0][2:0][        7:0][WordAddrW-1:0] rd_addr,
+    output logic              [LANES-1:0][2:0][        7:0][  ENTRY_W-1:0] rd_data,
+    output logic              [LANES-1:0][2:0][ENTRY_W-1:0]                end_entry
 );
 
   logic entry_valid;
@@ -51,7 +51,7 @@ module afl_lut_table
   );
 
   assign at_end = entry_index == TABLE_INDEX_W'(INTERVALS);
-  assign mask = entry_valid && !at_end ? 8'd1 << entry_index[2:0] : '0;
+  assign mask   = entry_valid && !at_end ? 8'd1 << entry_index[2:0] : '0;
 
   always_ff @(posedge clk) begin
     if (header_valid) begin

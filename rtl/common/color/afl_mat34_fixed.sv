@@ -8,12 +8,12 @@
 module afl_mat34_fixed #(
     parameter int unsigned W = 20
 ) (
-    input  logic                                 clk,
-    input  logic                                 en,
-    input  logic                                 enable,
-    input  afl_pkg::afl_mat34_t                  matrix,
-    input  logic                       [2:0][W-1:0] in_value,
-    output logic                       [2:0][W-1:0] out_value
+    input  logic                             clk,
+    input  logic                             en,
+    input  logic                             enable,
+    input  afl_pkg::afl_mat34_t              matrix,
+    input  logic                [2:0][W-1:0] in_value,
+    output logic                [2:0][W-1:0] out_value
 );
 
   localparam int unsigned HalfW = 16;

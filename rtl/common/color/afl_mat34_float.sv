@@ -9,10 +9,10 @@
 module afl_mat34_float #(
     parameter bit OUT_FP16 = 1'b0
 ) (
-    input  logic                             clk,
-    input  logic                             en,
-    input  logic                             enable,
-    input  afl_pkg::afl_mat34_t              matrix,
+    input  logic                            clk,
+    input  logic                            en,
+    input  logic                            enable,
+    input  afl_pkg::afl_mat34_t             matrix,
     input  logic                [2:0][31:0] in_value,
     output logic                [2:0][31:0] out_value  // FP16 in bits 15:0 when OUT_FP16
 );
@@ -26,8 +26,8 @@ module afl_mat34_float #(
   localparam logic [30:0] Fp32Overflow = 31'h477F_F000;  // 65520
 
   typedef struct packed {
-    logic nan;
-    logic inf;
+    logic is_nan;
+    logic is_inf;
     logic sign;
   } special_t;
 
@@ -64,13 +64,13 @@ module afl_mat34_float #(
           high_q[row][col] <= 40'(significand) * 40'(magnitude[31:16]);
           sign_q[row][col] <= in_value[col][31] ^ coefficient[31];
           exponent_q[row][col] <= exponent;
-          product_nan[col] = input_nan || (input_inf && coefficient == '0);
-          product_inf[col] = input_inf && coefficient != '0;
+          product_nan[col]  = input_nan || (input_inf && coefficient == '0);
+          product_inf[col]  = input_inf && coefficient != '0;
           product_sign[col] = in_value[col][31] ^ coefficient[31];
         end
-        special_q[row].nan <= product_nan != '0 ||
+        special_q[row].is_nan <= product_nan != '0 ||
             ((product_inf & product_sign) != '0 && (product_inf & ~product_sign) != '0);
-        special_q[row].inf <= product_inf != '0;
+        special_q[row].is_inf <= product_inf != '0;
         special_q[row].sign <= (product_inf & product_sign) != '0;
         offset_q[row] <= matrix[4*row+3];
       end
@@ -125,8 +125,8 @@ module afl_mat34_float #(
   end
 
   // Stage 4 and 5: sum
-  logic signed [AccW-1:0] pair_q[3][2];
-  logic signed [AccW-1:0] sum_q[3];
+  logic signed [AccW-1:0] pair_q[3] [2];
+  logic signed [AccW-1:0] sum_q [3];
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -147,7 +147,7 @@ module afl_mat34_float #(
   always_ff @(posedge clk) begin
     if (en) begin
       for (int row = 0; row < 3; row++) begin
-        logic [AccW-1:0] magnitude;
+        logic [ AccW-1:0] magnitude;
         logic [LeadW-1:0] lead;
         magnitude = sum_q[row][AccW-1] ? AccW'(-sum_q[row]) : AccW'(sum_q[row]);
         lead = '0;
@@ -233,9 +233,9 @@ module afl_mat34_float #(
         if (!enable_q[Latency-2]) begin
           out_value[row] <= OUT_FP16 ? {16'd0, fp32_to_fp16(bypass_q[Latency-2][row])} :
               bypass_q[Latency-2][row];
-        end else if (special.nan) begin
+        end else if (special.is_nan) begin
           out_value[row] <= OUT_FP16 ? 32'h0000_7E00 : FP32_QNAN;
-        end else if (special.inf) begin
+        end else if (special.is_inf) begin
           out_value[row] <= OUT_FP16 ? {16'd0, special.sign, 15'h7C00} :
               {special.sign, FP32_POS_INF[30:0]};
         end else begin

@@ -7,11 +7,11 @@
 module afl_quotient #(
     parameter int unsigned W = 24
 ) (
-    input  logic          clk,
-    input  logic          en,
-    input  logic [W-1:0]  dividend,
-    input  logic [W-1:0]  divisor,
-    output logic [16:0]   quotient
+    input  logic         clk,
+    input  logic         en,
+    input  logic [W-1:0] dividend,
+    input  logic [W-1:0] divisor,
+    output logic [ 16:0] quotient
 );
 
   localparam int unsigned Bits = 17;
@@ -34,10 +34,10 @@ module afl_quotient #(
   // One bit per stage, most significant first
   for (genvar s = 0; s < Bits; s++) begin : g_step
     logic [W+1:0] trial;
-    logic [W:0] shifted;
+    logic [  W:0] shifted;
 
     assign shifted = s == 0 ? remainder_q[s] : {remainder_q[s][W-1:0], 1'b0};
-    assign trial = {1'b0, shifted} - {2'b0, divisor_q[s]};
+    assign trial   = {1'b0, shifted} - {2'b0, divisor_q[s]};
 
     always_ff @(posedge clk) begin
       if (en) begin
