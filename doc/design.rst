@@ -226,24 +226,29 @@ addresses first form U = floor(m F) with a 24x32 multiply in two halves and
 find the octave with a leading-one search. The segment's size and first
 entry come from the channel header (``afl_lut_capture`` works out the first
 entries one segment per clock while the header is loaded). The lane reads
-both neighbours in one clock from a copy (``afl_lut_bank``) that keeps even
-and odd entries in separate RAMs, four entries to a word, and the end entry
-(512 or 1,024) in a register, so each bank is 64 or 128 words and a 513-entry
-copy fits 4,096-bit flop arrays. Interpolation is a subtract, a multiply by
+both neighbours in one clock from a copy (``afl_lut_bank``) that keeps entry
+i in RAM i mod 8 at word i / 8 and the end entry (512 or 1,024) in a
+register. Neighbours always sit in different RAMs, a table load can write
+single entries in whatever order the table reads return (bursts are
+reordered by ID, and the first version, which gathered groups of eight, lost
+the entries of groups split across two bursts), and a working-set copy
+writes all eight RAMs at once. Interpolation is a subtract, a multiply by
 the fraction and an add; FP16 curves interpolate exactly in integers and
 round once to FP32. Every mode has the same 13-clock latency.
 
 Curve store. EOTF and tone curves differ per slot, and a lane needs its own
 copy of the curve, so ``afl_in_color_curves`` keeps every slot's curves in
-two single-port stores, eight entries to a word (EOTF 520 x 384 bits, tone
-1,032 x 128 bits), and two working sets of copies (12 EOTF and 4 tone copies
+single-port stores, eight per curve kind by entry index modulo eight (EOTF
+8 x 520 x 48 bits, tone 8 x 1,032 x 16 bits), and two working sets of copies (12 EOTF and 4 tone copies
 each at four pixels per clock). A working set holds both curves of one slot.
 While a pass runs on one set, the curves of the slot expected next (the next
 enabled slot that uses a curve, in slot order, wrapping) are copied into the
 other, one store word per clock into every copy at once, so a copy takes 129
 clocks against the 512 of a full pass. A set is only overwritten when no
 quad that uses it is between the input and the end of the tone map (a count
-per set), and a copy is skipped when a set already holds the slot. When the
+per set, and the set that the quad waiting at the input hits, because its
+count only rises a clock after the grant), and a copy is skipped when a set
+already holds the slot. When the
 guess is wrong, the quad waits at the input for a copy of its own slot; that
 happens in tiles where a slot is culled and costs up to 129 clocks. Tags are
 cleared at every job start and whenever no job is active, and a copy never

@@ -956,7 +956,8 @@ OUTPUT       FP16 formatter inputs ``OutGFp16HandleMode`` FP16 RGBA output
 ============ ===================== ====================== ==========================
 
 The color-stage warnings count the three color components of the pixels that
-a pass or a drain carries (lanes masked off are not counted). OUTPUT counts
+a pass or a drain carries. Lanes masked off are not counted, nor, in input
+color, lanes filled with the override color. OUTPUT counts
 every written component that is FP16 at the formatter, alpha included.
 Elsewhere FP16 specials follow the rules above: a light address reads entry
 0 for NaN and the end for an infinity, and FP16 curves skip interpolation next
