@@ -273,7 +273,7 @@ abort with no job running or queued         no effect, no interrupt
 doorbell during an abort                    queued normally; runs after the aborted job completes
 error on a queued job's descriptor or table reported after every earlier job, in doorbell order
 abort during a table load                   load stopped, reads in flight dropped, job discarded
-error response during a table load          load stopped, job ends in config error TABLE_BUS
+error response during a table load          load stopped, job ends in bus error TABLE_BUS
 job whose curve differs from the last job's every pixel uses the new job's curve
 two slots reading one surface               they share cache lines; results as if read separately
 overlapping source and destination surfaces result undefined (not checked)
@@ -485,8 +485,9 @@ output (OETF). A read error on a table read, or an abort, during the load of
 a job's tables stops the load at once: no further table read is issued, the
 reads already issued are waited for and their data is dropped, and no table
 word is written after the cycle of the error response or of the abort. The
-job then ends in config error with code TABLE_BUS, or is discarded with the
-other queued jobs on abort. Tables are left partly written, which is harmless
+job then ends in bus error with code TABLE_BUS, with ``ERR_SLOT`` naming the
+slot of a per-slot curve (``ERR_SLOT_VALID`` set) and ``ERR_SLOT_VALID``
+clear for a job curve, or is discarded with the other queued jobs on abort. Tables are left partly written, which is harmless
 because every job loads every table that it enables before it reads a pixel,
 and a job never uses a curve loaded for another job.
 
