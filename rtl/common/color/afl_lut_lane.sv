@@ -1,37 +1,35 @@
 // Segmented LUT lane: one channel of one pixel through a curve
 //
 // The lane turns its input into a segment, an entry index and a fraction,
-// reads the two neighbouring entries from a curve copy banked by even and odd
-// index, and interpolates them. Code addresses take the fixed-point value
-// directly; light addresses first scale an FP32 value by the curve's U0.32
-// normalization and split the result into octaves. Every mode has the same
-// latency, LUT_LATENCY, and the RAM is read between stages 6 and 7.
+// reads the two neighbouring entries from a curve copy banked by entry index
+// modulo eight, and interpolates them. Code addresses take the fixed-point
+// value directly; light addresses first scale an FP32 value by the curve's
+// U0.32 normalization and split the result into octaves. Every mode has the
+// same latency, LUT_LATENCY, and the RAMs are read between stages 6 and 7.
 //
 // The header must hold the item's curve at stage 1 for code addresses and at
 // stage 5 for light addresses; light-address curves are fixed for a job.
 module afl_lut_lane
   import afl_color_pkg::*;
 #(
-    parameter afl_lut_addr_e   ADDR      = LUT_ADDR_CODE16,
-    parameter afl_lut_result_e RESULT    = LUT_RESULT_P,
-    parameter int unsigned     INTERVALS = 512,
-    localparam int unsigned    WordAddrW = $clog2(INTERVALS / 8)
+    parameter  afl_lut_addr_e   ADDR      = LUT_ADDR_CODE16,
+    parameter  afl_lut_result_e RESULT    = LUT_RESULT_P,
+    parameter  int unsigned     INTERVALS = 512,
+    localparam int unsigned     WordAddrW = $clog2(INTERVALS / 8)
 ) (
-    input  logic                        clk,
-    input  logic                        en,
-    input  logic           [31:0]       in_value,  // code or P sign-extended, or FP32
+    input logic clk,
+    input logic en,
+    input logic [31:0] in_value,  // code or P sign-extended, or FP32
     // Code addresses have no normalization.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  afl_lut_set_t                set,
+    input afl_lut_set_t set,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  afl_curve_hdr_t              header,
+    input afl_curve_hdr_t header,
     // Curve copy, read one cycle after the address
-    output logic           [WordAddrW-1:0] even_addr,
-    output logic           [WordAddrW-1:0] odd_addr,
-    input  logic           [3:0][ENTRY_W-1:0] even_word,
-    input  logic           [3:0][ENTRY_W-1:0] odd_word,
-    input  logic           [ENTRY_W-1:0]      end_entry,
-    output logic           [31:0]       out_value
+    output logic [7:0][WordAddrW-1:0] rd_addr,
+    input logic [7:0][ENTRY_W-1:0] rd_data,
+    input logic [ENTRY_W-1:0] end_entry,
+    output logic [31:0] out_value
 );
 
   localparam int unsigned FracW = ADDR == LUT_ADDR_CODE16 ? 12 : 20;
@@ -40,15 +38,15 @@ module afl_lut_lane
   localparam logic [IndexW-1:0] EndIndex = IndexW'(INTERVALS);
 
   typedef struct packed {
-    logic              negate;
-    logic              at_end;
-    logic              direct;
-    logic              direct_round;
-    logic              interp;
-    logic [10:0]       last;
-    logic [3:0]        segment;
-    logic [FracW-1:0]  position;
-    logic [31:0]       raw;  // m for code addresses, U for light addresses
+    logic             negate;
+    logic             at_end;
+    logic             direct;
+    logic             direct_round;
+    logic             interp;
+    logic [10:0]      last;
+    logic [3:0]       segment;
+    logic [FracW-1:0] position;
+    logic [31:0]      raw;           // m for code addresses, U for light addresses
   } address_t;
 
   // -------------------------------------------------------------------------
@@ -122,7 +120,7 @@ module afl_lut_lane
     // Stage 4: octave segment and position
     always_ff @(posedge clk) begin
       if (en) begin
-        logic [4:0] lead;
+        logic [ 4:0] lead;
         // The leading one and the bits below the position are dropped.
         /* verilator lint_off UNUSEDSIGNAL */
         logic [31:0] normal;
@@ -157,7 +155,7 @@ module afl_lut_lane
       if (en) begin
         logic negative;
         logic [31:0] magnitude;
-        negative = in_value[31];
+        negative  = in_value[31];
         magnitude = !negative ? in_value : set.mirror ? -in_value : '0;
         address_q1.negate <= negative && set.mirror;
         address_q1.at_end <= magnitude >= (32'd1 << ValueW);
@@ -206,7 +204,7 @@ module afl_lut_lane
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign early_magnitude = !in_value[31] ? in_value : set.mirror ? -in_value : '0;
-    assign early_segment = early_magnitude[ValueW-1-:4];
+    assign early_segment   = early_magnitude[ValueW-1-:4];
 
     always_ff @(posedge clk) begin
       if (en) begin
@@ -220,7 +218,7 @@ module afl_lut_lane
     end
 
     // Stage 4 registers hold the item, one behind the copies above
-    logic [LNS_W-1:0] lns_q4;
+    logic [ LNS_W-1:0] lns_q4;
     logic [BASE_W-1:0] base_q4;
 
     always_ff @(posedge clk) begin
@@ -236,10 +234,10 @@ module afl_lut_lane
 
   always_ff @(posedge clk) begin
     if (en) begin
-      logic [FracW+6:0] scaled;
+      logic [ FracW+6:0] scaled;
       logic [IndexW-1:0] index;
       scaled = (FracW + 7)'(address_q4.position) << lns;
-      index = IndexW'(base) + IndexW'(scaled >> FracW);
+      index  = IndexW'(base) + IndexW'(scaled >> FracW);
       fraction_q <= address_q4.interp ? scaled[FracW-1:0] : '0;
       if (address_q4.direct) begin
         fraction_q <= '0;
@@ -260,53 +258,46 @@ module afl_lut_lane
   // -------------------------------------------------------------------------
   // Stage 6: neighbours and bank addresses
   // -------------------------------------------------------------------------
+  typedef struct packed {
+    logic [2:0] first_ram;
+    logic [2:0] second_ram;
+    logic       first_end;
+    logic       second_end;
+    logic       same;
+  } pick_t;
+
   logic [IndexW-1:0] first;
   logic [IndexW-1:0] second;
-  logic [IndexW-1:0] even_index;
-  logic [IndexW-1:0] odd_index;
-  logic odd_first_q;
-  logic same_q;
-  logic even_end_q;
-  logic [1:0] even_sub_q;
-  logic [1:0] odd_sub_q;
+  pick_t pick_q6;
   logic [FracW-1:0] fraction_q6;
   logic negate_q6;
 
-  assign first = index_q < address_q5.last ? index_q : address_q5.last;
+  assign first  = index_q < address_q5.last ? index_q : address_q5.last;
   assign second = index_q + 1'b1 < address_q5.last ? index_q + 1'b1 : address_q5.last;
-  assign even_index = first[0] ? second : first;
-  assign odd_index = first[0] ? first : second;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      even_addr <= WordAddrW'(even_index >> 3);
-      odd_addr <= WordAddrW'(odd_index >> 3);
-      even_end_q <= even_index == EndIndex;
-      even_sub_q <= even_index[2:1];
-      odd_sub_q <= odd_index[2:1];
-      odd_first_q <= first[0];
-      same_q <= first == second;
+      for (int k = 0; k < 8; k++) begin
+        rd_addr[k] <= WordAddrW'(first[2:0] == 3'(k) ? first >> 3 : second >> 3);
+      end
+      pick_q6.first_ram <= first[2:0];
+      pick_q6.second_ram <= second[2:0];
+      pick_q6.first_end <= first == EndIndex;
+      pick_q6.second_end <= second == EndIndex;
+      pick_q6.same <= first == second;
       fraction_q6 <= fraction_q;
       negate_q6 <= address_q5.negate;
     end
   end
 
   // Stage 7: RAM read
-  logic odd_first_q7;
-  logic same_q7;
-  logic even_end_q7;
-  logic [1:0] even_sub_q7;
-  logic [1:0] odd_sub_q7;
+  pick_t pick_q7;
   logic [FracW-1:0] fraction_q7;
   logic negate_q7;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      odd_first_q7 <= odd_first_q;
-      same_q7 <= same_q;
-      even_end_q7 <= even_end_q;
-      even_sub_q7 <= even_sub_q;
-      odd_sub_q7 <= odd_sub_q;
+      pick_q7 <= pick_q6;
       fraction_q7 <= fraction_q6;
       negate_q7 <= negate_q6;
     end
@@ -320,13 +311,11 @@ module afl_lut_lane
 
   always_ff @(posedge clk) begin
     if (en) begin
-      logic [ENTRY_W-1:0] even_entry;
-      logic [ENTRY_W-1:0] odd_entry;
-      even_entry = even_end_q7 ? end_entry : even_word[even_sub_q7];
-      odd_entry = odd_word[odd_sub_q7];
-      entry0_q <= odd_first_q7 ? odd_entry : even_entry;
-      entry1_q <= same_q7 ? (odd_first_q7 ? odd_entry : even_entry) :
-          (odd_first_q7 ? even_entry : odd_entry);
+      logic [ENTRY_W-1:0] first_entry;
+      first_entry = pick_q7.first_end ? end_entry : rd_data[pick_q7.first_ram];
+      entry0_q <= first_entry;
+      entry1_q <= pick_q7.same ? first_entry :
+          pick_q7.second_end ? end_entry : rd_data[pick_q7.second_ram];
       fraction_q8 <= fraction_q7;
       negate_q8 <= negate_q7;
     end
@@ -413,7 +402,7 @@ module afl_lut_lane
 
     always_ff @(posedge clk) begin
       if (en) begin
-        logic [SumW-1:0] magnitude;
+        logic [ SumW-1:0] magnitude;
         logic [LeadW-1:0] lead;
         magnitude = sum_q[SumW-1] ? SumW'(-sum_q) : SumW'(sum_q);
         lead = '0;
@@ -477,7 +466,7 @@ module afl_lut_lane
 
     always_ff @(posedge clk) begin
       if (en) begin
-        product_q <= delta_q * $signed({1'b0, fraction_q9});
+        product_q  <= delta_q * $signed({1'b0, fraction_q9});
         entry0_q10 <= entry0_q9;
         negate_q10 <= negate_q9;
       end
