@@ -304,7 +304,12 @@ module afl_fe_cfg_check
           << (p == 0 ? fmt2_q.luma_bytes_log2 : fmt2_q.chroma_bytes_log2);
     end
     err = '0;
-    err[bit_of(ERR_RESERVED_ENUM)] = enum2_q;
+    // Siting 3 and upsampler lengths other than 2 and 5 taps, on subsampled axes
+    err[bit_of(ERR_RESERVED_ENUM)] = enum2_q ||
+        (fmt2_q.sub_x && (slot2_q.fmt.chroma_loc_h == 2'd3 ||
+                          !(slot2_q.sclr.chroma_length_x inside {FILTER_2TAP, FILTER_5TAP}))) ||
+        (fmt2_q.sub_y && (slot2_q.fmt.chroma_loc_v == 2'd3 ||
+                          !(slot2_q.sclr.chroma_length_y inside {FILTER_2TAP, FILTER_5TAP})));
     err[bit_of(ERR_FORMAT)] = !fmt2_q.valid;
     err[bit_of(ERR_DEST_RECT)] = dst_order2_q || (COORD_W + 1)'(slot2_q.dst_rect.right) >
         out_w1_q || (COORD_W + 1)'(slot2_q.dst_rect.bottom) > out_h1_q;
