@@ -110,6 +110,10 @@ module afl_geom_planes
   wide_t luma_x1_1;
   wide_t luma_y0_1;
   wide_t luma_y1_1;
+  wide_t next_x0_1;
+  wide_t next_x1_1;
+  wide_t next_y0_1;
+  wide_t next_y1_1;
   logic [2:0] col_first_1;
   logic [2:0] row_first_1;
   wide_t box_x0_1;
@@ -132,6 +136,10 @@ module afl_geom_planes
       luma_x1_1 <= luma_x1_0;
       luma_y0_1 <= luma_y0_0;
       luma_y1_1 <= luma_y1_0;
+      next_x0_1 <= luma_x1_0 > luma_x0_0 ? luma_x0_0 + 1 : luma_x0_0;
+      next_x1_1 <= luma_x1_0 > luma_x0_0 ? luma_x1_0 - 1 : luma_x1_0;
+      next_y0_1 <= luma_y1_0 > luma_y0_0 ? luma_y0_0 + 1 : luma_y0_0;
+      next_y1_1 <= luma_y1_0 > luma_y0_0 ? luma_y1_0 - 1 : luma_y1_0;
       col_first_1 <= 3'(clamp_wide(luma_x0_0 - wide_t'(req.x), 0, FP_COLS - 1));
       row_first_1 <= 3'(clamp_wide(luma_y0_0 - wide_t'(req.y), 0, FP_ROWS - 1));
       box_x0_1 <= wide_t'(slot_cfg.src_rect.left[31:16]) >>> fmt_0.sub_x;
@@ -148,31 +156,47 @@ module afl_geom_planes
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: chroma columns and rows the taps need, inside the chroma box
+  // Stage 2: chroma columns and rows the taps need, inside the chroma box.
+  // Only taps with weight count. Phases alternate between neighbouring luma
+  // columns, so the lowest tap belongs to one of the first two columns and
+  // the highest to one of the last two.
   // ---------------------------------------------------------------------------
-  // The weights are unpack's
-  /* verilator lint_off UNUSEDSIGNAL */
-  afl_cups_axis_t left_1;
-  afl_cups_axis_t right_1;
-  afl_cups_axis_t top_1;
-  afl_cups_axis_t bottom_1;
-  /* verilator lint_on UNUSEDSIGNAL */
+  function automatic wide_t tap_low(input afl_cups_axis_t axis);
+    return wide_t'(axis.first) + wide_t'(weight_low(axis.weight));
+  endfunction
 
-  assign left_1 = axis_taps(
-      afl_cups_pos_t'(luma_x0_1), fmt_1.sub_x, siting_x_1, length_x_1, override_1, coeff_1
-  );
-  assign right_1 = axis_taps(
-      afl_cups_pos_t'(luma_x1_1), fmt_1.sub_x, siting_x_1, length_x_1, override_1, coeff_1
-  );
-  assign top_1 = axis_taps(
-      afl_cups_pos_t'(luma_y0_1), fmt_1.sub_y, siting_y_1, length_y_1, override_1, coeff_1
-  );
-  assign bottom_1 = axis_taps(
-      afl_cups_pos_t'(luma_y1_1), fmt_1.sub_y, siting_y_1, length_y_1, override_1, coeff_1
-  );
+  function automatic wide_t tap_high(input afl_cups_axis_t axis);
+    return wide_t'(axis.first) + wide_t'(weight_high(axis.weight));
+  endfunction
+
+  function automatic wide_t lower(input wide_t a, input wide_t b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic wide_t upper(input wide_t a, input wide_t b);
+    return a > b ? a : b;
+  endfunction
+
+  afl_cups_axis_t [3:0] col_axis_1;
+  afl_cups_axis_t [3:0] row_axis_1;
+  wide_t [3:0] col_pos_1;
+  wide_t [3:0] row_pos_1;
+
+  assign col_pos_1 = {luma_x1_1, next_x1_1, next_x0_1, luma_x0_1};
+  assign row_pos_1 = {luma_y1_1, next_y1_1, next_y0_1, luma_y0_1};
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      col_axis_1[i] = axis_taps(afl_cups_pos_t'(col_pos_1[i]), fmt_1.sub_x, siting_x_1, length_x_1,
+                                override_1, coeff_1);
+      row_axis_1[i] = axis_taps(afl_cups_pos_t'(row_pos_1[i]), fmt_1.sub_y, siting_y_1, length_y_1,
+                                override_1, coeff_1);
+    end
+  end
 
   afl_fp_req_t req_2;
   logic yuv_2;
+  logic slack_2;
   afl_cups_fmt_t fmt_2;
   wide_t need_x0_2;
   wide_t need_x1_2;
@@ -195,17 +219,18 @@ module afl_geom_planes
       yuv_2 <= yuv_1;
       fmt_2 <= fmt_1;
       need_x0_2 <= clamp_wide(
-          wide_t'(left_1.first) + wide_t'(reach_low(fmt_1.sub_x, length_x_1)), box_x0_1, box_x1_1
+          lower(tap_low(col_axis_1[0]), tap_low(col_axis_1[1])), box_x0_1, box_x1_1
       );
       need_x1_2 <= clamp_wide(
-          wide_t'(right_1.first) + wide_t'(reach_high(fmt_1.sub_x, length_x_1)), box_x0_1, box_x1_1
+          upper(tap_high(col_axis_1[2]), tap_high(col_axis_1[3])), box_x0_1, box_x1_1
       );
       need_y0_2 <= clamp_wide(
-          wide_t'(top_1.first) + wide_t'(reach_low(fmt_1.sub_y, length_y_1)), box_y0_1, box_y1_1
+          lower(tap_low(row_axis_1[0]), tap_low(row_axis_1[1])), box_y0_1, box_y1_1
       );
       need_y1_2 <= clamp_wide(
-          wide_t'(bottom_1.first) + wide_t'(reach_high(fmt_1.sub_y, length_y_1)), box_y0_1, box_y1_1
+          upper(tap_high(row_axis_1[2]), tap_high(row_axis_1[3])), box_y0_1, box_y1_1
       );
+      slack_2 <= fmt_1.sub_y && length_y_1 == FILTER_5TAP;
       // Column 0 and row 0 as if the box did not cut the window
       base_x_2 <= luma_x0_1 - wide_t'(col_first_1);
       base_y_2 <= luma_y0_1 - wide_t'(row_first_1);
@@ -243,12 +268,15 @@ module afl_geom_planes
   wide_t top_x_2;
   wide_t top_y_2;
 
-  assign width_2  = wide_t'(window_cols(fmt_2));
-  assign align_2  = fmt_2.narrow ? wide_t'(-2) : wide_t'(-4);
-  assign tall_2   = need_y1_2 - need_y0_2 >= wide_t'(CUPS_WIN_ROWS);
+  assign width_2 = wide_t'(window_cols(fmt_2));
+  assign align_2 = fmt_2.narrow ? wide_t'(-2) : wide_t'(-4);
+  assign tall_2 = need_y1_2 - need_y0_2 >= wide_t'(CUPS_WIN_ROWS);
   assign victim_2 = !last_used_q;
-  assign new_x_2  = need_x0_2 & align_2;
-  assign new_y_2  = need_y0_2;
+  assign new_x_2 = need_x0_2 & align_2;
+  // A 5-tap window starts a row higher when it can, because the next luma row
+  // of the other phase reaches one chroma row further up
+  assign new_y_2 = slack_2 && need_y1_2 - need_y0_2 < wide_t'(CUPS_WIN_ROWS - 1)
+      && need_y0_2 > box_y0_2 ? need_y0_2 - 1 : need_y0_2;
 
   always_comb begin
     for (int e = 0; e < CUPS_ENTRIES; e++) begin

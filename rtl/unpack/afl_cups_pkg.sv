@@ -211,15 +211,26 @@ package afl_cups_pkg;
     return axis;
   endfunction
 
-  // Taps that may carry weight, as offsets from the first tap
+  // First tap that may carry weight, as an offset from the first tap
   function automatic int unsigned reach_low(input logic sub, input afl_filter_len_e length);
     if (!sub) return 2;
     return length == FILTER_5TAP ? 0 : 2;
   endfunction
 
-  function automatic int unsigned reach_high(input logic sub, input afl_filter_len_e length);
-    if (!sub) return 2;
-    return length == FILTER_5TAP ? 4 : 3;
+
+  // First and last tap with weight; an all-zero filter counts as its middle tap
+  function automatic logic [2:0] weight_low(input afl_cups_weights_t weight);
+    for (int k = 0; k < CUPS_TAPS; k++) begin
+      if (weight[k] != '0) return 3'(k);
+    end
+    return 3'd2;
+  endfunction
+
+  function automatic logic [2:0] weight_high(input afl_cups_weights_t weight);
+    for (int k = CUPS_TAPS - 1; k >= 0; k--) begin
+      if (weight[k] != '0) return 3'(k);
+    end
+    return 3'd2;
   endfunction
 
   // Clamp and 8-bit rounding of an upsampled or luma code
