@@ -99,6 +99,9 @@ class afl_slot_cfg;
   bit [2:0] line_shape;
   bit [1:0] filter_length_x;
   bit [1:0] filter_length_y;
+  // Chroma upsampling, 2-tap unless a test asks otherwise
+  bit [1:0] chroma_length_x = 2'd1;
+  bit [1:0] chroma_length_y = 2'd1;
 
   // U14.16 source, U14 destination
   bit [31:0] src_left;
@@ -602,6 +605,8 @@ class afl_job;
           slot.chroma_hpad - 1);
       put(image, base + D_SLOT_FILTERLENGTHX, D_SLOT_FILTERLENGTHX_LSB, 2, slot.filter_length_x);
       put(image, base + D_SLOT_FILTERLENGTHY, D_SLOT_FILTERLENGTHY_LSB, 2, slot.filter_length_y);
+      put(image, base + D_SLOT_CHROMAUPLENGTHX, D_SLOT_CHROMAUPLENGTHX_LSB, 2, slot.chroma_length_x);
+      put(image, base + D_SLOT_CHROMAUPLENGTHY, D_SLOT_CHROMAUPLENGTHY_LSB, 2, slot.chroma_length_y);
       put(image, base + D_SLOT_STEPX, 0, 32, slot.step_x);
       put(image, base + D_SLOT_STEPY, 0, 32, slot.step_y);
       put(image, base + D_SLOT_ALPHAK1, D_SLOT_ALPHAK1_LSB, 16, slot.k1);
@@ -728,6 +733,10 @@ class afl_job;
           2'(get(image, base + D_SLOT_FILTERLENGTHX, D_SLOT_FILTERLENGTHX_LSB, 2));
       slot.filter_length_y =
           2'(get(image, base + D_SLOT_FILTERLENGTHY, D_SLOT_FILTERLENGTHY_LSB, 2));
+      slot.chroma_length_x =
+          2'(get(image, base + D_SLOT_CHROMAUPLENGTHX, D_SLOT_CHROMAUPLENGTHX_LSB, 2));
+      slot.chroma_length_y =
+          2'(get(image, base + D_SLOT_CHROMAUPLENGTHY, D_SLOT_CHROMAUPLENGTHY_LSB, 2));
       slot.step_x = 32'(get(image, base + D_SLOT_STEPX, 0, 32));
       slot.step_y = 32'(get(image, base + D_SLOT_STEPY, 0, 32));
       slot.k1 = 16'(get(image, base + D_SLOT_ALPHAK1, D_SLOT_ALPHAK1_LSB, 16));
