@@ -17,6 +17,7 @@ package afl_tests_pkg;
   `include "afl_error_tests.svh"
   `include "afl_reset_tests.svh"
   `include "afl_review_tests.svh"
+  `include "afl_yuv_smoke_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -48,6 +49,9 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_queued_config_error_order_test)
     `AFL_ADD_TEST(afl_abort_idle_test)
     `AFL_ADD_TEST(afl_report_queue_test)
+    `AFL_ADD_TEST(afl_yuv_smoke_test)
+    `AFL_ADD_TEST(afl_perf_yuv_4layer_test)
+    `AFL_ADD_TEST(afl_yuv_config_test)
 `endif
   endfunction
 
