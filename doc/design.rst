@@ -161,9 +161,46 @@ Unpack, chroma upsampler and resampler
 --------------------------------------
 
 ``afl_unpack_fmt`` extracts components from the footprint bytes for the four
-ARGB8 orders, A2R10G10B10 and FP16 RGBA, widens them by MSB replication or
-zero padding and applies the FP16 special-value mode. ``afl_cups`` is the
-chroma upsampler stage, in bypass for single-plane formats.
+ARGB8 orders, A2R10G10B10, FP16 RGBA and YUV luma, widens them by MSB
+replication or zero padding and applies the FP16 special-value mode.
+
+YUV chroma does not come with the luma footprint. ``afl_geom_planes`` sits
+between the geometry engine and the cache and works out, for every luma
+request of a YUV slot, which chroma columns and rows the upsampler's taps
+reach from the luma columns and rows inside the request's clamp box. Unpack
+keeps two chroma windows per component (``afl_cups_window``), each five
+chroma rows by 32 samples, and the planes stage keeps a mirror of their
+positions. When neither window covers a request, the planes stage replaces
+the older one by issuing a window read ahead of the luma request, one per
+chroma plane, and two stacked ones when the taps need more than five chroma
+rows. A window read is an ordinary footprint request on plane 1 or 2 whose
+footprint columns are 8 bytes wide (4 bytes for 8-bit planar chroma), so one
+read brings 32 samples of a row (16 pairs for 10- to 16-bit semi-planar
+chroma). Its record carries the window number and the chroma box relative to
+the window. The luma request carries ``afl_cups_side_t`` beside its record:
+which windows it uses, where its column 0 and row 0 sit relative to them, and
+which footprint columns and rows lie inside the clamp box. Both sides change
+window state in request order, so they always agree, and a window is written
+only after every older luma footprint has taken its taps.
+
+For example, an NV12 pass at 1:1 with 2-tap upsampling starts a 64-pixel tile
+row with two window reads, one for chroma columns 0 to 31 and one from column
+28 on, and the next seven luma rows find their chroma in those two windows.
+
+``afl_cups_plan`` turns the side field into taps: for each footprint column
+the five window columns and weights, relative to a span of nine columns that
+covers the whole footprint, and for each footprint row the five rows of the
+two stacked windows and their weights. A 2-tap filter and an axis without
+subsampling use the same five-tap frame with zero weights, which keeps one
+datapath. ``afl_cups`` gathers the span from the windows and runs three
+``afl_cups_row`` engines, each of which filters one footprint row: vertically
+over the nine columns, then horizontally for the eight columns, in six stages
+with one multiply or one sum each. A footprint takes one clock per three rows
+inside its clamp box (one for a 1:1 or 1-tap quad, two for a warp quad).
+Rows outside the clamp box repeat the nearest computed row, like the luma
+the cache repeats there. Items of RGB and FP16 slots bypass the engines once
+they are empty, which only costs a few clocks where passes change between
+YUV and other slots.
 
 ``afl_resampler`` has the horizontal filter (``afl_rsmp_hfilt``), the strip
 buffer (``afl_rsmp_strip``, 12 rows through ``afl_ram_1r1w``), the vertical
