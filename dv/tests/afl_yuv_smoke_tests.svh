@@ -24,6 +24,7 @@ class afl_yuv_smoke_test extends afl_vpp_test;
     bit upscale;
     bit clamp_8b;
     bit override;
+    bit tight;  // padded sizes equal to the image, 32Bx8 lines, so the last chroma line is partial
   } case_t;
 
   int weights[4][5];
@@ -121,14 +122,15 @@ class afl_yuv_smoke_test extends afl_vpp_test;
   task run_case(case_t c);
     afl_job job = new_job(
         $sformatf(
-            "nv12 %0d/%0d taps, siting %0d/%0d%s%s%s",
+            "nv12 %0d/%0d taps, siting %0d/%0d%s%s%s%s",
             c.length_x == 2 ? 5 : 2,
             c.length_y == 2 ? 5 : 2,
             c.siting_h,
             c.siting_v,
             c.upscale ? ", 2x upscale" : "",
             c.clamp_8b ? ", 8-bit clamp" : "",
-            c.override ? ", override" : "")
+            c.override ? ", override" : "",
+            c.tight ? ", tight planes" : "")
     );
     bit [7:0] descriptor[];
     int unsigned base = DESC_SLOT_BASE;
@@ -138,6 +140,11 @@ class afl_yuv_smoke_test extends afl_vpp_test;
     job.make_copy(WIDTH, HEIGHT, FMT_RGBA16F);
     job.make_layer(0, FMT_NV12, src_w, src_h, 2, 2, 0, 0, WIDTH, HEIGHT);
     slot = job.slots[0];
+    if (c.tight) begin
+      slot.chroma_wpad = (src_w + 1) / 2;
+      slot.chroma_hpad = (src_h + 1) / 2;
+      slot.line_shape = 3'd0;
+    end
     if (c.upscale) begin
       slot.src_right = (2 + WIDTH / 2) << 16;
       slot.src_bottom = (2 + HEIGHT / 2) << 16;
@@ -239,6 +246,7 @@ class afl_yuv_smoke_test extends afl_vpp_test;
       c.upscale  = i >= 4;
       c.clamp_8b = i == 3 || i == 6;
       c.override = i == 5 || i == 7;
+      c.tight = i == 2 || i == 4;
       run_case(c);
     end
     if (errors != 0) afl_log::error(name, $sformatf("%0d components differ", errors));
