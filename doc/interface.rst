@@ -570,6 +570,23 @@ Slots blend in slot order within each pixel. A slot covers the pixels of its
 destination rectangle that are not inside any clear rectangle selected by its
 mask. A pixel covered by no slot takes the background.
 
+Surface cache
+~~~~~~~~~~~~~
+
+Each slot reads its planes through the surface cache in lines of 256 bytes
+shaped by ``SlotCacheWidth``: 0 is 32 bytes by 8 rows, 1 is 64 by 4, 2 is
+128 by 2 and 3 is 256 by 1. The shape changes speed only, never a result.
+At job start the cache's ways (16 in the large build, 8 in the small build)
+are divided among the shapes in use. A stream is one plane of an enabled slot
+(one for the RGB and FP16 formats, two for semi-planar and three for planar
+YUV), counted per slot even when slots share a surface. Every shape with a
+stream gets one way, and each remaining way in turn goes to the shape with
+the largest streams / (ways + 1), the lower shape code winning a tie. For
+example, seven NV12 slots of shape 0 and one ARGB8 slot of shape 3 give
+fifteen ways to shape 0 and one to shape 3, and in the small build three NV12
+slots against one ARGB8 slot give seven and one. With seven ARGB8 slots of
+shape 0 against one of shape 3, shape 3 gets two ways.
+
 Source sampling
 ~~~~~~~~~~~~~~~
 
