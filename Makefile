@@ -2,6 +2,7 @@
 #   make lint   Verilator -Wall and slang on each build
 #   make test   unit and top-level tests (TESTS=regex selects runs)
 #   make elab   each build read whole by synthesis: no latch, loop, undriven or multiply driven net
+#   make synth  synthesis and timing at 600 MHz on ASAP7 (outside CI)
 
 include tools/tools.mk
 
@@ -14,7 +15,7 @@ TESTS ?=
 
 export SIM_CMD SIM_RANDOM_INIT VERILATOR_CMD
 
-.PHONY: all lint test elab regmap clean tools-check mutants
+.PHONY: all lint test elab regmap clean tools-check mutants synth
 
 all: lint test elab
 
@@ -46,3 +47,27 @@ clean:
 # Deliberate one-line faults of dv/mutants/table.txt, each on a copy, against its test
 mutants: | build
 	$(PYTHON) dv/mutants/run.py
+
+# Synthesis at the slow corner of ASAP7, the large build unit by unit behind
+# the wrappers in syn/ and the small build whole (unit "top")
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+SYNTH_CELL_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(sort $(wildcard $(SYNTH_LIB_DIR)/fake*.lib))
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_SDC = syn/afl_vpp.sdc
+SYNTH_UNITS ?= frontend sched geom cache rd_dma unpack resampler in_color blender tnr out_color wr_dma
+SYNTH_RUNS ?= $(addprefix large-,$(SYNTH_UNITS)) small-top
+
+synth_build = $(word 2,$(subst -, ,$@))
+synth_top = $(if $(filter top,$*),afl_vpp_top,afl_syn_$*)
+synth_sources = rtl/afl_vpp_$(synth_build).f $(if $(filter top,$*),,syn/afl_syn_$*.sv)
+
+synth: $(addprefix synth-,$(SYNTH_RUNS))
+	$(PYTHON) syn/report.py $(addprefix build/synth/,$(subst -,/,$(SYNTH_RUNS))) > build/synth/report.rst
+	@cat build/synth/report.rst
+
+synth-large-% synth-small-%: | build
+	$(call synth_run,$(synth_top),build/synth/$(synth_build)/$*,$(synth_sources))

@@ -1,0 +1,64 @@
+// Input color pipeline with flat ports, synthesized alone
+module afl_syn_in_color
+  import afl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input afl_desc_t cfg_cfg,
+    input logic cfg_job_start,
+    input logic cfg_job_active,
+    input logic cfg_stop,
+    input logic [DESC_SLOTS-1:0][PLANES-1:0][SURF_ID_W-1:0] cfg_surface_id,
+    input logic quad_in_valid,
+    output logic quad_in_ready,
+    input afl_quad_pix_t quad_in_data,
+    output logic quad_out_valid,
+    input logic quad_out_ready,
+    output afl_quad_pix_t quad_out_data,
+    input logic tbl_valid,
+    input afl_table_e tbl_table_id,
+    input logic [SLOT_W-1:0] tbl_slot,
+    input logic tbl_header,
+    input logic [TABLE_INDEX_W-1:0] tbl_index,
+    input logic [TABLE_DATA_W-1:0] tbl_data,
+    output afl_fp16_warn_t status_warn_fitp_csc0,
+    output afl_fp16_warn_t status_warn_bitp_csc1
+);
+
+  afl_cfg_if cfg (.clk(clk));
+  afl_stream_if #(.T(afl_quad_pix_t)) quad_in (.clk(clk));
+  afl_stream_if #(.T(afl_quad_pix_t)) quad_out (.clk(clk));
+  afl_tbl_wr_if tbl (.clk(clk));
+  afl_status_if status (.clk(clk));
+
+  assign cfg.cfg = cfg_cfg;
+  assign cfg.job_start = cfg_job_start;
+  assign cfg.job_active = cfg_job_active;
+  assign cfg.stop = cfg_stop;
+  assign cfg.surface_id = cfg_surface_id;
+  assign quad_in.valid = quad_in_valid;
+  assign quad_in_ready = quad_in.ready;
+  assign quad_in.data = quad_in_data;
+  assign quad_out_valid = quad_out.valid;
+  assign quad_out.ready = quad_out_ready;
+  assign quad_out_data = quad_out.data;
+  assign tbl.valid = tbl_valid;
+  assign tbl.table_id = tbl_table_id;
+  assign tbl.slot = tbl_slot;
+  assign tbl.header = tbl_header;
+  assign tbl.index = tbl_index;
+  assign tbl.data = tbl_data;
+  assign status_warn_fitp_csc0 = status.warn_fitp_csc0;
+  assign status_warn_bitp_csc1 = status.warn_bitp_csc1;
+
+  afl_in_color u_unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .quad_in(quad_in),
+      .quad_out(quad_out),
+      .tbl(tbl),
+      .status(status)
+  );
+
+endmodule
