@@ -35,8 +35,9 @@ module afl_cache_tags
     output logic        [CACHE_SETS-1:0][CACHE_WAYS-1:0] referenced
 );
 
-  // Line state
-  line_tag_t                                  tag_q         [CACHE_SETS] [CACHE_WAYS];
+  // Line state. The tags are a packed array because every tag is compared
+  // each cycle; synthesis would take an unpacked array this large for a RAM.
+  line_tag_t [CACHE_SETS-1:0][CACHE_WAYS-1:0] tag_q;
   logic      [CACHE_SETS-1:0][CACHE_WAYS-1:0] valid_q;
   logic      [CACHE_SETS-1:0][CACHE_WAYS-1:0] fill_q;
   logic      [     REF_W-1:0]                 ref_q         [CACHE_SETS] [CACHE_WAYS];
