@@ -4,9 +4,9 @@ package afl_ram_pkg;
   // Arrays up to this size are flops
   localparam int unsigned FLOP_LIMIT_BITS = 4096;
 
-  // Each macro instance costs about this many bits of area in periphery, so
-  // a tiling of many small macros loses to a few larger ones.
-  localparam int unsigned TILE_OVERHEAD_BITS = 2048;
+  // Macros are placed with a 2 um halo on every side, which the tiling cost
+  // counts, so a tiling of many small macros pays for its halos.
+  localparam int unsigned HALO_NM = 2000;
 
   typedef enum int unsigned {
     MACRO_SINGLE_PORT,
@@ -65,22 +65,96 @@ package afl_ram_pkg;
     endcase
   endfunction
 
-  // Macro with the fewest wasted bits plus instance overhead; ties go to fewer instances
+  // Footprint from the PDK's LEF, in nm
+  function automatic int unsigned macro_size_x(input afl_macro_kind_e kind,
+                                               input int unsigned index);
+    if (kind == MACRO_REGFILE) begin
+      return index == 0 ? 6080 : 8360;
+    end
+    case (index)
+      0: return 5510;
+      1: return 13110;
+      2: return 14630;
+      3, 7: return 33250;
+      4, 12, 13: return 16720;
+      5: return 8360;
+      6: return 8930;
+      8: return 20330;
+      9: return 6080;
+      10: return 5320;
+      11: return 5890;
+      default: return 4180;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_size_y(input afl_macro_kind_e kind,
+                                               input int unsigned index);
+    if (kind == MACRO_REGFILE) begin
+      case (index)
+        0: return 16800;
+        1: return 28000;
+        default: return 33600;
+      endcase
+    end
+    case (index)
+      0, 9, 10, 11: return 11200;
+      1, 2: return 6000;
+      3: return 46800;
+      4: return 21600;
+      5, 6, 12, 14: return 42000;
+      7, 13: return 84000;
+      default: return 166600;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_tiles(input afl_macro_kind_e kind, input int unsigned index,
+                                              input int unsigned width, input int unsigned depth);
+    int unsigned banks = (depth + macro_depth(kind, index) - 1) / macro_depth(kind, index);
+    int unsigned columns = (width + macro_width(kind, index) - 1) / macro_width(kind, index);
+    return banks * columns;
+  endfunction
+
+  function automatic longint unsigned tiling_footprint(
+      input afl_macro_kind_e kind, input int unsigned index, input int unsigned width,
+      input int unsigned depth);
+    longint unsigned placed_x = longint'(macro_size_x(kind, index) + 2 * HALO_NM);
+    longint unsigned placed_y = longint'(macro_size_y(kind, index) + 2 * HALO_NM);
+    return longint'(macro_tiles(kind, index, width, depth)) * placed_x * placed_y;
+  endfunction
+
+  // Tiling choice: among the tilings within a tenth of the least footprint
+  // (halos included), the one with the fewest macros, then the smallest.
+  // Every macro brings pin access and power straps that its halo does not
+  // show, so a few more square microns buy a much shorter macro list.
   function automatic int unsigned pick_macro(input afl_macro_kind_e kind, input int unsigned width,
                                              input int unsigned depth);
-    int unsigned best_cost = 0;
-    int unsigned best_tiles = 0;
+    longint unsigned least = 0;
     int unsigned best = 0;
     for (int unsigned index = 0; index < macro_count(kind); index++) begin
-      int unsigned macro_bits = macro_depth(kind, index) * macro_width(kind, index);
-      int unsigned banks = (depth + macro_depth(kind, index) - 1) / macro_depth(kind, index);
-      int unsigned columns = (width + macro_width(kind, index) - 1) / macro_width(kind, index);
-      int unsigned tiles = banks * columns;
-      int unsigned cost = tiles * (macro_bits + TILE_OVERHEAD_BITS) - width * depth;
-      if (index == 0 || cost < best_cost || (cost == best_cost && tiles < best_tiles)) begin
-        best = index;
-        best_cost = cost;
-        best_tiles = tiles;
+      longint unsigned footprint = tiling_footprint(kind, index, width, depth);
+      if (index == 0 || footprint < least) begin
+        least = footprint;
+      end
+    end
+    for (int unsigned index = 0; index < macro_count(kind); index++) begin
+      if (tiling_footprint(kind, index, width, depth) * 10 <= least * 11) begin
+        if (tiling_footprint(
+                kind, best, width, depth
+            ) * 10 > least * 11 || macro_tiles(
+                kind, index, width, depth
+            ) < macro_tiles(
+                kind, best, width, depth
+            ) || (macro_tiles(
+                kind, index, width, depth
+            ) == macro_tiles(
+                kind, best, width, depth
+            ) && tiling_footprint(
+                kind, index, width, depth
+            ) < tiling_footprint(
+                kind, best, width, depth
+            ))) begin
+          best = index;
+        end
       end
     end
     return best;
