@@ -30,10 +30,10 @@ tools-check:
 SYNTH_CMD ?= gatesyn tools/synth.tcl
 SYNTH_THREADS ?= 2
 define synth_run
-	mkdir -p $(2)
-	TMPDIR=/tmp SYN_TOP='$(1)' SYN_OUT='$(2)' SYN_SOURCES='$(3)' SYN_LIBS='$(SYNTH_LIBS)' \
+	@mkdir -p $(2)
+	@TMPDIR=/tmp SYN_TOP='$(1)' SYN_OUT='$(2)' SYN_SOURCES='$(3)' SYN_LIBS='$(SYNTH_LIBS)' \
 	  SYN_DONT_USE='$(SYNTH_DONT_USE)' SYN_SDC='$(SYNTH_SDC)' SYN_THREADS='$(SYNTH_THREADS)' \
 	  $(SYNTH_CMD) > $(2)/synth.log 2>&1 || { tail -n 20 $(2)/synth.log; exit 1; }
-	$(PYTHON) tools/synth_estimate.py $(2)
-	@echo "synth $(1): $$(grep '^estimate_ps' $(2)/summary.txt) ps"
+	@$(PYTHON) tools/synth_estimate.py $(2)
+	@echo "synth $(1): slack $$(sed -n 's/^estimate_ps //p' $(2)/summary.txt) ps"
 endef
