@@ -237,8 +237,12 @@ RAMs
 ----
 
 Arrays above 4,096 bits go through ``afl_ram_sp`` and ``afl_ram_1r1w`` to the
-ASAP7 macros; smaller arrays are flops. The wrappers pick the macro with the
-fewest wasted bits plus a per-instance overhead.
+ASAP7 macros; smaller arrays are flops. The wrappers tile an array from the
+macro whose tiling has the least footprint with a 2 um placement halo around
+every macro, except that a tiling within a tenth of that footprint wins if it
+needs fewer macros. Each macro costs pin access and power straps that the
+halo does not show. The footprints are the LEF sizes, held in
+``afl_ram_pkg``.
 
 =============================== ================================ ==========
 RAM                             organization                     bits
@@ -251,9 +255,132 @@ read DMA half-word store        128 x 129, 1R1W (small build)    16 K
 =============================== ================================ ==========
 
 The latency FIFO entry is wider than planned (the plan assumed about 50 K)
-because it carries the bank addresses and line slots of all fifteen words
-next to the 192-bit record; working out the bank addresses after the FIFO
-would save about a quarter.
+because it carries the bank addresses and line slots next to the record. The
+section on synthesis explains why the bank addresses stay in front of the
+FIFO.
+
+Synthesis
+---------
+
+We synthesize for ASAP7 at the slow corner (RVT standard cells at SS, and the
+``fakeram`` and ``fakeregfile`` macros with their own Liberty files) and time
+at 1,666 ps. The large build is too big to take whole in a few minutes, so
+each unit is synthesized alone behind a wrapper in ``syn/`` that turns its
+interfaces into flat ports; the small build is synthesized whole. One SDC
+(``syn/afl_vpp.sdc``) serves both. It has the one clock, and on every port but
+the clock and the reset a late delay of a fifth of the period and an early
+delay of 20 ps. The reset is left untimed before placement, because until
+then it is one unbuffered net to every control register.
+
+Two slack figures come out of each run. The slack in the tables is the
+synthesis estimate of the layout. It counts the buffer trees that placement
+builds on wide nets, the buffers at the ports and the clock tree, whose
+depth an input path gains. Synthesis aims at exactly this figure and spends
+any time left on area, so a unit that meets the clock shows a few
+picoseconds to spare rather than hundreds. The netlist figure times the
+netlist as written, with ideal clocks and no buffering yet. There the
+high fan-out selects and enables (the cache's tag write enables, the
+blender's factor selects, the strip and accumulator RAM addresses) are still
+single small cells, and paths from ports carry the whole port delay, so it
+is much lower. It shows where layout repair has the most work, not whether
+the clock is met.
+
+Results, measured by ``make synth`` (areas include the macros):
+
+===== =============== ========== ============ ========== ============ ======= =====================================================================================
+build unit            slack (ps) netlist (ps) area (um2) of it macros flops   RAM macros
+===== =============== ========== ============ ========== ============ ======= =====================================================================================
+large front end       32         -265         46,582     1,147        97,623  5 fakeregfile_64x64
+large tile scheduler  0          23           1,934      0            2,503   none
+large geometry        0          -72          2,980      0            4,593   none
+large surface cache   45         -402         70,371     26,418       36,488  64 fakeram7_128x64, 16 fakeregfile_128x64
+large read DMA        10         -38          2,005      0            3,366   none
+large unpack and CUPS 34         192          8,944      0            16,559  none
+large resampler       7          510          10,381     4,945        9,882   60 fakeregfile_32x46
+large input color     99         396          10,006     0            21,473  none
+large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64
+large TNR             1044       1234         60         0            2       none
+large output color    43         -98          6,991      0            12,275  none
+large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46
+small whole           17         -6758        141,864    55,179       116,176 86 fakeregfile_128x64, 24 fakeregfile_64x64, 21 fakeregfile_32x46, 16 fakeram7_64x256
+===== =============== ========== ============ ========== ============ ======= =====================================================================================
+
+The latest path of each run by the estimate:
+
+===== =============== =====================================================================================
+build unit            latest path (start to end)
+===== =============== =====================================================================================
+large front end       u_check.slot1_q[600] to u_check.mesh_regions_bad2_q
+large tile scheduler  issue_pass_q[0] to u_walk.y_end_q[16]
+large geometry        u_setup.offset_y_1[0] to u_setup.prod_y_lo_2[26]
+large surface cache   u_data.u_out_skid.in_ready_q to u_data.data_c[2240]
+large read DMA        u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
+large unpack and CUPS u_in_skid.out_data_q[196] to u_fmt.out[2872]
+large resampler       u_out_skid.in_ready_q to u_vfilt.out[284]
+large input color     u_out.in_ready_q to u_out.skid_data_q[271]
+large blender         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
+large TNR             u_tap_skid.in_ready_q to tap_in_ready
+large output color    cfg_cfg[544] to u_addr.column_base_q[39]
+large write DMA       g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
+small whole           u_out_color.u_addr.row_q[1] to u_out_color.u_addr.addr_q[39]
+===== =============== =====================================================================================
+
+Every run meets the clock, so no RTL change was needed for timing. TNR moves
+no data yet, so its row covers its ports alone. The thinnest units are the
+scheduler and the geometry engine (0 ps to spare) and the write DMA,
+resampler and read DMA (under 11 ps). In the netlist figure the small
+build's -6,758 ps is one adder cell that drives 48 address pins of the strip
+macros unbuffered. The deepest logic between registers is the cache's
+allocate stage, which picks the line to fill, its set and a victim way and
+decodes the tag write, all in one cycle. It is -402 ps in the netlist
+figure, about a third of that in unbuffered fan-out.
+
+RAM macros
+~~~~~~~~~~
+
+The macros differ a lot in area per bit: ``fakeram7_64x256`` takes about 95
+um2 per Kbit by its LEF, the other large ones 42 to 44. With the footprint
+rule of the RAM wrappers, each cache bank (128 x 256, one port) is now four
+``fakeram7_128x64`` (1,445 um2) where it was two ``fakeram7_64x256`` (3,112
+um2). Synthesis of the cache went from 97,109 um2 with 32 data macros to
+70,371 um2 with 64.
+
+The strip buffer needs one quad from each of up to ten of its twelve rows
+every clock, while the horizontal filter writes. Every row therefore needs a
+read port of its own, and the macro count is set by the bits read per clock
+(twelve rows of a quad each) over the macro width. Depth does not help: every
+1R1W macro is at least 32 deep, and folding two rows into one RAM (in depth,
+or with double-width words read every other cycle) keeps the bits per read
+port per clock. The options for 20-bit strip components (a row word of 4
+pixels x 4 components x 20 bits = 320 bits, 17 quads deep), with LEF areas
+and a 2 um halo:
+
+=================================================== ====== ========== ==========
+organization                                        macros area (um2) with halos
+=================================================== ====== ========== ==========
+12 rows x 17 x 320 on ``fakeregfile_32x46``         84     8,580      17,611
+12 rows x 17 x 320 on ``fakeregfile_64x64``         60     14,045     23,731
+12 rows x 17 x 320 on ``fakeregfile_128x64``        60     16,854     27,884
+12 rows x 9 x 640, one port, read and write in turn 168    11,441
+flops (65,280 bits, flip-flops alone)               0      19,036
+=================================================== ====== ========== ==========
+
+We keep one 1R1W RAM per row on ``fakeregfile_32x46``, the least area, which
+the wrapper picks. The 64-wide register files save 24 macros for 64 % more
+area. The row word should stay within 322 bits (7 x 46): 16-bit components
+would need 72 macros (7,354 um2), 21 to 23 bits 96, and 24 bits 108 (11,031
+um2). Today the strip holds 16-bit components, and synthesis keeps 60 of its
+72 macros because nothing reads the bits of the sixth column yet.
+
+The cache latency FIFO holds 256 entries of 493 bits in 16
+``fakeregfile_128x64`` (4,403 um2 by Liberty, 6 % of the cache). An entry
+carries the line slots (10 x 9 bits, for releasing references), the bank
+read addresses (16 x 8), the steering (77) and the record with its slot,
+plane and no-fetch flag (198). Working the bank addresses out after the FIFO
+would store the fifteen word references and ten swap flags (130 bits) in
+their place, so the entry would grow by two bits and keep its eight macro
+columns, and the bank map would only move behind the FIFO. The bank
+addresses therefore stay in front of it.
 
 Verification
 ------------
