@@ -7,6 +7,8 @@ rtl/geom/afl_src_pkg.sv
 rtl/unpack/afl_cups_pkg.sv
 rtl/cache/afl_cache_pkg.sv
 rtl/geom/afl_geom_planes.sv
+rtl/geom/afl_geom_planes_chk.sv
+rtl/geom/afl_geom_planes_bind.sv
 rtl/unpack/afl_unpack_fmt.sv
 rtl/unpack/afl_cups.sv
 rtl/unpack/afl_cups_plan.sv

@@ -1,0 +1,27 @@
+// Checker bind for the planes stage
+bind afl_geom_planes afl_geom_planes_chk u_afl_geom_planes_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_req   (in_req),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_req  (out_req),
+    .decide   (valid_2 && ready_3),
+    .yuv      (yuv_2),
+    .top      (top_2),
+    .bottom   (bottom_2),
+    .windows  (windows_2),
+    .base_x   (base_x_2),
+    .base_y   (base_y_2),
+    .top_x    (top_x_2),
+    .top_y    (top_y_2),
+    .need_x0  (need_x0_2),
+    .need_x1  (need_x1_2),
+    .need_y0  (need_y0_2),
+    .need_y1  (need_y1_2),
+    .width    (width_2),
+    .sub_x    (fmt_2.sub_x),
+    .sub_y    (fmt_2.sub_y)
+);
