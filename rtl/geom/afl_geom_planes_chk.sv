@@ -9,7 +9,10 @@ module afl_geom_planes_chk
     input logic                    rst_n,
     input logic                    in_valid,
     input logic                    in_ready,
+    // Only the slot and record of incoming requests are compared
+    /* verilator lint_off UNUSEDSIGNAL */
     input afl_fp_req_t             in_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                    out_valid,
     input logic                    out_ready,
     input afl_fp_req_t             out_req,
