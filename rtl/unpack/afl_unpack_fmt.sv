@@ -1,8 +1,8 @@
 // Unpack stage. Every pixel of the footprint is cut into R, G, B and A (YUV
 // luma into G) by the slot's pixel format and widened to 16-bit codes by MSB replication or zero
 // padding; FP16 pixels keep their bits after the slot's special-value mode.
-// Inf and NaN inputs are reported as warnings for the pixels that the quad's
-// live lanes sample, which we read from the plan in the record.
+// Inf and NaN inputs are reported as warnings for the pixels under the taps
+// of the lanes the request serves, which we read from the plan in the record.
 module afl_unpack_fmt
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -99,10 +99,11 @@ module afl_unpack_fmt
     endcase
   endfunction
 
+  // A request serves the lanes of its own part; warp lanes take 4x4 taps
   assign rec = afl_src_rec_t'(in.rec);
-  assign live = rec.dest.lanes & ~rec.dest.fill;
-  assign taps_x = taps(cfg.cfg.slot[in.slot].sclr.length_x);
-  assign taps_y = taps(cfg.cfg.slot[in.slot].sclr.length_y);
+  assign live = rec.plan.part_lanes;
+  assign taps_x = rec.plan.warp ? 4 : taps(cfg.cfg.slot[in.slot].sclr.length_x);
+  assign taps_y = rec.plan.warp ? 4 : taps(cfg.cfg.slot[in.slot].sclr.length_y);
 
   always_comb begin
     sampled = '0;

@@ -206,6 +206,9 @@ module tb_afl_srcpath;
 
     rec = '0;
     rec.dest = dest_pack(quad);
+    // Scale mode: one request per quad, serving the lanes that take source data
+    rec.plan.part_lanes = quad.lanes & ~quad.fill;
+    rec.plan.part_last = 1'b1;
     for (int lane = 0; lane < PPC; lane++) begin
       rec.plan.col[lane] = FP_COL_W'($urandom_range(0, FP_COLS - 1));
       rec.plan.row[lane] = FP_ROW_W'($urandom_range(0, FP_ROWS - 1));
