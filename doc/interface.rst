@@ -787,9 +787,9 @@ and V to R. FP16 sources keep their FP16 values, after the slot's
 into +0, CLIP turns -Inf into -65504, +Inf into 65504 and NaN into +0. The
 UNPACK warnings record infinities and NaNs seen before this handling, in
 exactly the source pixels that the filter taps of covered, unfilled
-destination pixels read (after clamping to the source box). These are the
-N x N taps of the scale filter in scale mode (the sampled pixel itself with a
-1-tap filter) and the 4x4 LDC taps in warp mode.
+destination pixels read (after clamping to the source box). In scale mode
+that is the sampled pixel, because FP16 sources use 1-tap filters, and in
+warp mode the 4x4 block of LDC taps.
 
 Chroma upsampling
 ~~~~~~~~~~~~~~~~~
