@@ -119,7 +119,7 @@ class afl_yuv_smoke_test extends afl_vpp_test;
     return i;
   endfunction
 
-  task run_case(case_t c);
+  task run_case(case_t c, int unsigned abort_after = 0);
     afl_job job = new_job(
         $sformatf(
             "nv12 %0d/%0d taps, siting %0d/%0d%s%s%s%s",
@@ -182,6 +182,15 @@ class afl_yuv_smoke_test extends afl_vpp_test;
     foreach (descriptor[i]) sb.image.poke(afl_addr_t'(job.desc_addr + i), descriptor[i]);
 
     ring(job);
+    if (abort_after != 0) begin
+      env.wait_cycles(abort_after);
+      env.apb.write_check(REG_CTRL, 32'h1);
+      check_report(job, END_ABORTED, ERR_NONE, 1'b0, 3'd0, 1'b0);
+      env.mem.wait_idle(10000);
+      check_irq(IRQ_ABORTED);
+      afl_log::info(name, $sformatf("%s: aborted after %0d cycles", job.name, abort_after));
+      return;
+    end
     check_report(job, END_DONE);
     env.mem.wait_idle(10000);
     check_irq(IRQ_DONE);
@@ -247,6 +256,8 @@ class afl_yuv_smoke_test extends afl_vpp_test;
       c.clamp_8b = i == 3 || i == 6;
       c.override = i == 5 || i == 7;
       c.tight = i == 2 || i == 4;
+      // An abort in the middle of a YUV job, then the remaining cases must run clean
+      if (i == 3) run_case(c, 1500);
       run_case(c);
     end
     if (errors != 0) afl_log::error(name, $sformatf("%0d components differ", errors));
