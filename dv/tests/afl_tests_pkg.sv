@@ -19,6 +19,7 @@ package afl_tests_pkg;
   `include "afl_review_tests.svh"
   `include "afl_color_tests.svh"
   `include "afl_yuv_tests.svh"
+  `include "afl_yuv_smoke_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -65,6 +66,9 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_yuv_partial_420_test)
     `AFL_ADD_TEST(afl_yuv_config_errors_test)
     `AFL_ADD_TEST(afl_yuv_perf_4layer_test)
+    `AFL_ADD_TEST(afl_yuv_smoke_test)
+    `AFL_ADD_TEST(afl_perf_yuv_4layer_test)
+    `AFL_ADD_TEST(afl_yuv_config_test)
 `endif
   endfunction
 
