@@ -974,7 +974,7 @@ class afl_color_table_error_test extends afl_color_table_test;
     afl_job failing = curves_job("table read error", 128, 64, 4);
     afl_job next = curves_job("after the table error", 128, 64, 4);
     afl_curve tone;
-    bit seen;
+    int unsigned error_slot = 3 < num_slots ? 3 : num_slots - 1;
     prepare(running);
     failing.place(heap);
     failing.load(sb.image);
@@ -983,13 +983,13 @@ class afl_color_table_error_test extends afl_color_table_test;
     failing.print();
 
     // DECERR on the end of the last slot's tone curve, so the load is well under way
-    tone = failing.slots[3 < num_slots ? 3 : num_slots - 1].color.tone;
+    tone = failing.slots[error_slot].color.tone;
     env.mem.add_rd_error("tone curve end", afl_addr_t'(tone.addr + tone.bytes() - 1024), 1024,
                          AFL_RESP_DECERR);
     ring(running);
     ring(failing);
     check_report(running, END_DONE);
-    check_report(failing, END_CONFIG, ERR_TABLE_BUS, 1'b0, 3'd0, 1'b0);
+    check_report(failing, END_BUS, ERR_TABLE_BUS, 1'b1, 3'(error_slot));
     env.mem.wait_idle(20000);
     sb.expect_job(running);
     sb.check("running job, then a table read error on the next");
