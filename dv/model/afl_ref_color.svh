@@ -123,8 +123,10 @@ class afl_ref_color;
     if (quantum < -149) quantum = -149;
     shift = quantum - scale;
     if (shift <= 0) kept = magnitude << (-shift);
-    else if (shift > 126) kept = 0;
-    else begin
+    else if (shift > 126) begin
+      // below the smallest subnormal: only a value above half of it rounds up
+      kept = (top == shift - 1 && magnitude != (128'd1 << top)) ? 128'd1 : 128'd0;
+    end else begin
       kept = magnitude >> shift;
       rest = magnitude & ((128'd1 << shift) - 1);
       half = 128'd1 << (shift - 1);
@@ -141,15 +143,18 @@ class afl_ref_color;
     return {sign, field[7:0], kept[22:0]};
   endfunction
 
-  // RNE of sign * magnitude * 2^scale to FP16 for magnitudes of up to 128 bits
+  // RNE of sign * magnitude * 2^scale to FP16 for magnitudes of up to 128 bits. Below 2^-26 the
+  // result is a signed zero; otherwise we keep 41 bits and a sticky bit, which leaves
+  // afl_fp16::round_scaled a shift it can handle for every subnormal.
   static function bit [15:0] round16(bit sign, bit [127:0] magnitude, int scale);
     int top = msb128(magnitude);
     int drop;
     bit sticky;
     bit [127:0] kept;
     if (top < 0) return 16'h0000;
-    if (top <= 60) return afl_fp16::round_scaled(sign, longint'(magnitude[63:0]), scale);
-    drop = top - 60;
+    if (top + scale < -26) return {sign, 15'd0};
+    if (top <= 40) return afl_fp16::round_scaled(sign, longint'(magnitude[63:0]), scale);
+    drop = top - 40;
     kept = magnitude >> drop;
     sticky = (magnitude & ((128'd1 << drop) - 1)) != 0;
     return afl_fp16::round_scaled(sign, longint'(kept[63:0]) | longint'(sticky), scale + drop);

@@ -466,6 +466,21 @@ class afl_color_model_selftest extends afl_color_test;
     expect_value("widen 1.5", afl_ref_color::widen(16'h3E00), 32'h3FC0_0000);
     expect_value("widen subnormal", afl_ref_color::widen(16'h0001), 32'h3380_0000);
 
+    // tiny sums: three quarters of the smallest FP16 subnormal rounds up, a quarter rounds to zero
+    afl_slot_color::set_identity(matrix);
+    lights = '{32'h3340_0000, 32'h0, 32'h0};
+    expect_value("FP16 matrix 0.75 ulp", afl_ref_color::float_matrix(matrix, 0, lights, 1'b1),
+                 16'h0001);
+    lights = '{32'hB340_0000, 32'h0, 32'h0};
+    expect_value("FP16 matrix -0.75 ulp", afl_ref_color::float_matrix(matrix, 0, lights, 1'b1),
+                 16'h8001);
+    lights = '{32'h3280_0000, 32'h0, 32'h0};
+    expect_value("FP16 matrix 0.25 ulp", afl_ref_color::float_matrix(matrix, 0, lights, 1'b1),
+                 16'h0000);
+    lights = '{32'h3300_0000, 32'h0, 32'h0};
+    expect_value("FP16 matrix half ulp tie", afl_ref_color::float_matrix(matrix, 0, lights, 1'b1),
+                 16'h0000);
+
     // tone map: identity curve, mode 2 with T = t gives R = 65536; weight 1.0 keeps Ct and Cp
     color.tone = tone;
     foreach (tone.value[1][i]) tone.value[1][i] = 16'(i * 64 > 65535 ? 65535 : i * 64);
