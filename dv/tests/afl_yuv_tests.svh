@@ -135,7 +135,8 @@ virtual class afl_yuv_test extends afl_color_test;
     afl_slot_cfg slot;
     job.make_layer(index, format, img_width, img_height, src_x, src_y, dst_x, dst_y, width, height);
     slot = job.slots[index];
-    slot.luma_wpad = img_width + pad_x;
+    // even padded widths: ffmpeg 7.1 repacks the last chroma column of an odd-width P0xx frame wrongly
+    slot.luma_wpad = (img_width + pad_x + 1) & ~1;
     slot.luma_hpad = img_height + pad_y;
     slot.chroma_wpad = afl_yuv_format::chroma_width(format, slot.luma_wpad);
     slot.chroma_hpad = afl_yuv_format::chroma_height(format, slot.luma_hpad);
@@ -276,7 +277,7 @@ class afl_yuv_formats_test extends afl_yuv_test;
                    $urandom_range(8, 0), across), even($urandom_range(4, 0), down), width, height,
                    $urandom_range(40, 0), $urandom_range(3, 0));
     random_upsampler(job.slots[0]);
-    if ($urandom_range(1, 0)) bt709(job.slots[0].color);
+    if ($urandom_range(1, 0) && !$test$plusargs("no_matrix")) bt709(job.slots[0].color);
     job.slots[0].line_shape = 3'($urandom_range(3, 0));
     return job;
   endfunction
