@@ -66,8 +66,8 @@ synth_top = $(if $(filter top,$*),afl_vpp_top,afl_syn_$*)
 synth_sources = rtl/afl_vpp_$(synth_build).f $(if $(filter top,$*),,syn/afl_syn_$*.sv)
 
 synth: $(addprefix synth-,$(SYNTH_RUNS))
-	$(PYTHON) syn/report.py $(addprefix build/synth/,$(subst -,/,$(SYNTH_RUNS))) > build/synth/report.rst
-	@cat build/synth/report.rst
+	@$(PYTHON) syn/report.py $(addprefix build/synth/,$(subst -,/,$(SYNTH_RUNS))) \
+	  > build/synth/report.rst; status=$$?; cat build/synth/report.rst; exit $$status
 
 synth-large-% synth-small-%: | build
 	$(call synth_run,$(synth_top),build/synth/$(synth_build)/$*,$(synth_sources))

@@ -2,7 +2,7 @@
 """Per-unit table of synthesis results, from the summary.txt of each run folder.
 
 Usage: report.py build/synth/large/cache build/synth/small/top ...
-A missing summary, a missing figure or a line that is not understood fails.
+A missing summary, a missing figure, a line that is not understood or a negative slack fails.
 """
 
 import os
@@ -90,6 +90,7 @@ def main(folders):
     if negative:
         print()
         print("negative slack: " + ", ".join("%s %s" % n for n in negative))
+        sys.exit(1)
 
 
 if __name__ == "__main__":
