@@ -273,9 +273,9 @@ delay of 20 ps. The reset is left untimed before placement, because until
 then it is one unbuffered net to every control register.
 
 Two slack figures come out of each run. The slack in the tables is the
-synthesis estimate of the layout. It counts the buffer trees that placement
-builds on wide nets, the buffers at the ports and the clock tree, whose
-depth an input path gains. Synthesis aims at exactly this figure and spends
+synthesis estimate of the layout. It counts wires, the buffers at the ports
+and the clock tree, whose depth an input path gains, and it times the
+buffers that it leaves to placement on wide nets. Synthesis aims at exactly this figure and spends
 any time left on area, so a unit that meets the clock shows a few
 picoseconds to spare rather than hundreds. The netlist figure times the
 netlist as written, with ideal clocks and no buffering yet. There the
