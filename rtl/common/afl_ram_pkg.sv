@@ -117,9 +117,9 @@ package afl_ram_pkg;
   function automatic longint unsigned tiling_footprint(
       input afl_macro_kind_e kind, input int unsigned index, input int unsigned width,
       input int unsigned depth);
-    longint unsigned placed_x = longint'(macro_size_x(kind, index) + 2 * HALO_NM);
-    longint unsigned placed_y = longint'(macro_size_y(kind, index) + 2 * HALO_NM);
-    return longint'(macro_tiles(kind, index, width, depth)) * placed_x * placed_y;
+    int unsigned placed_x = macro_size_x(kind, index) + 2 * HALO_NM;
+    int unsigned placed_y = macro_size_y(kind, index) + 2 * HALO_NM;
+    return 64'(macro_tiles(kind, index, width, depth)) * 64'(placed_x) * 64'(placed_y);
   endfunction
 
   // Tiling choice: among the tilings within a tenth of the least footprint
