@@ -339,11 +339,11 @@ RAM macros
 ~~~~~~~~~~
 
 The macros differ a lot in area per bit: ``fakeram7_64x256`` takes about 95
-um2 per Kbit by its LEF, the other large ones 42 to 44. With the footprint
-rule of the RAM wrappers, each cache bank (128 x 256, one port) is now four
-``fakeram7_128x64`` (1,445 um2) where it was two ``fakeram7_64x256`` (3,112
-um2). Synthesis of the cache went from 97,109 um2 with 32 data macros to
-70,371 um2 with 64.
+um2 per Kbit by its LEF, the other large ones 42 to 44. Under the footprint
+rule of the RAM wrappers each cache bank (128 x 256, one port) is four
+``fakeram7_128x64`` (1,445 um2) rather than two ``fakeram7_64x256`` (3,112
+um2). By synthesis that makes the cache 70,371 um2 with 64 data macros,
+against 97,109 um2 with 32.
 
 The strip buffer needs one quad from each of up to ten of its twelve rows
 every clock, while the horizontal filter writes. Every row therefore needs a
@@ -361,8 +361,8 @@ organization                                        macros area (um2) with halos
 12 rows x 17 x 320 on ``fakeregfile_32x46``         84     8,580      17,611
 12 rows x 17 x 320 on ``fakeregfile_64x64``         60     14,045     23,731
 12 rows x 17 x 320 on ``fakeregfile_128x64``        60     16,854     27,884
-12 rows x 9 x 640, one port, read and write in turn 168    11,441
-flops (65,280 bits, flip-flops alone)               0      19,036
+12 rows x 9 x 640, one port, read and write in turn 168    11,441     25,740
+flops (65,280 bits, flip-flops alone)               0      19,036     19,036
 =================================================== ====== ========== ==========
 
 We keep one 1R1W RAM per row on ``fakeregfile_32x46``, the least area, which
