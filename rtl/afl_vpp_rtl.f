@@ -43,8 +43,12 @@ rtl/sched/afl_sched_walk.sv
 rtl/sched/afl_tile_sched.sv
 rtl/geom/afl_geom.sv
 rtl/geom/afl_geom_fp.sv
+rtl/geom/afl_geom_split.sv
 rtl/geom/afl_geom_setup.sv
 rtl/geom/afl_geom_walk.sv
+rtl/geom/afl_geom_delay.sv
+rtl/geom/afl_geom_persp_lane.sv
+rtl/geom/afl_geom_persp.sv
 rtl/geom/afl_geom_warp.sv
 rtl/cache/afl_cache_addr.sv
 rtl/cache/afl_cache_data.sv

@@ -74,13 +74,15 @@ module afl_recip #(
 
   // Stage 3: mantissa
   logic [WIDTH-1:0] aligned_2;
+  logic [MantW-1:0] mant_2;
   logic [MantW-1:0] mant_3;
 
   assign aligned_2 = value_2 << (exp_t'(WIDTH - 1) - exp_q[2]);
+  assign mant_2 = MantW'(aligned_2 >> (WIDTH - MantW));
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      mant_3 <= aligned_2[WIDTH-1-:MantW];
+      mant_3 <= mant_2;
     end
   end
 

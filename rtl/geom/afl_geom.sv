@@ -1,7 +1,8 @@
 // Geometry engine. Each pass from the tile scheduler is set up once (walk
 // bounds, first source position, increments), then walked quad by quad in
-// raster order, and every quad becomes one footprint request whose record
-// tells the resampler where its taps are and how to rebuild the quad.
+// raster order. Every quad gets a source position per lane, from the scale
+// steps, the perspective matrix or the mesh, and becomes one or more
+// footprint requests whose record tells the resampler where its taps are.
 module afl_geom
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -86,30 +87,52 @@ module afl_geom
       .item      (item)
   );
 
-  // Warp positions
-  afl_pos_t [PPC-1:0] warp_pos_x;
-  afl_pos_t [PPC-1:0] warp_pos_y;
+  // Lane positions
+  logic lanes_valid;
+  logic lanes_ready;
+  afl_geom_lanes_t lanes;
 
   afl_geom_warp u_warp (
-      .mesh_rd(mesh_rd),
-      .pos_x  (warp_pos_x),
-      .pos_y  (warp_pos_y)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .mesh_rd    (mesh_rd),
+      .item_valid (item_valid),
+      .item_ready (item_ready),
+      .item       (item),
+      .lanes_valid(lanes_valid),
+      .lanes_ready(lanes_ready),
+      .lanes      (lanes)
   );
 
-  // Footprints
+  // Taps
+  logic taps_valid;
+  logic taps_ready;
+  afl_geom_taps_t taps;
+
+  afl_geom_fp u_fp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .lanes_valid(lanes_valid),
+      .lanes_ready(lanes_ready),
+      .lanes      (lanes),
+      .taps_valid (taps_valid),
+      .taps_ready (taps_ready),
+      .taps       (taps)
+  );
+
+  // Footprint requests
   logic req_valid;
   logic req_ready;
   afl_fp_req_t req;
 
-  afl_geom_fp u_fp (
+  afl_geom_split u_split (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cfg       (cfg),
-      .item_valid(item_valid),
-      .item_ready(item_ready),
-      .item      (item),
-      .warp_pos_x(warp_pos_x),
-      .warp_pos_y(warp_pos_y),
+      .taps_valid(taps_valid),
+      .taps_ready(taps_ready),
+      .taps      (taps),
       .req_valid (req_valid),
       .req_ready (req_ready),
       .req       (req)

@@ -3,6 +3,11 @@ package afl_geom_pkg;
   import afl_pkg::*;
   import afl_src_pkg::*;
 
+  // Perspective: exact U, V and W, projected positions (S16.16) and latency
+  localparam int unsigned PERSP_W = 49;
+  localparam int unsigned PROJ_W = 33;
+  localparam int unsigned PERSP_LATENCY = 20;
+
   // Walk of one pass, from the setup pipeline to the walker
   typedef struct packed {
     afl_pass_t          pass;
@@ -35,5 +40,45 @@ package afl_geom_pkg;
     afl_pos_t [PPC-1:0] lane_dx;
     afl_pos_t [PPC-1:0] lane_dy;
   } afl_geom_item_t;
+
+  // A walked quad with the source position of every lane, from the warp
+  // stage to the footprint stages. Warp lanes hold the sample point
+  // (Pu - 0.5, Pv - 0.5); invalid lanes have no position.
+  typedef struct packed {
+    afl_geom_quad_t     quad;
+    afl_pos_t [PPC-1:0] pos_x;
+    afl_pos_t [PPC-1:0] pos_y;
+    logic [PPC-1:0]     invalid;
+  } afl_geom_lanes_t;
+
+  typedef logic signed [POS_INT_W-1:0] afl_tap_t;
+
+  // A quad's taps, from the footprint stages to the request split
+  typedef struct packed {
+    afl_geom_quad_t              quad;
+    logic                        warp;
+    logic [PPC-1:0]              lanes;
+    logic [PPC-1:0]              fill;
+    afl_tap_t [PPC-1:0]          tap_x;      // first tap, clamped in warp mode
+    afl_tap_t [PPC-1:0]          tap_y;
+    logic [PPC-1:0][PHASE_W-1:0] phase_x;
+    logic [PPC-1:0][PHASE_W-1:0] phase_y;
+    logic                        transpose;
+    afl_box_t                    clamp;      // source box
+    afl_tap_t                    window_x;   // scale mode window and tap span
+    afl_tap_t                    window_y;
+    afl_tap_t                    span_x;
+    afl_tap_t                    span_y;
+  } afl_geom_taps_t;
+
+  // Pairwise tap relations of a warp quad, [a][b] compares lane b with lane a
+  typedef struct packed {
+    logic [PPC-1:0][PPC-1:0]      x_le;    // x(a) <= x(b)
+    logic [PPC-1:0][PPC-1:0]      x_near;  // x(b) - x(a) <= 4
+    logic [PPC-1:0][PPC-1:0][2:0] x_diff;  // x(b) - x(a), low bits
+    logic [PPC-1:0][PPC-1:0]      y_le;
+    logic [PPC-1:0][PPC-1:0]      y_near;  // y(b) - y(a) <= 1
+    logic [PPC-1:0][PPC-1:0]      y_diff;
+  } afl_geom_pairs_t;
 
 endpackage

@@ -1,5 +1,7 @@
 rtl/pkg/afl_pkg.sv
 -f dv/unit/common/afl_common_sim.f
+rtl/common/afl_recip_seed.sv
+rtl/common/afl_recip.sv
 rtl/if/afl_cfg_if.sv
 rtl/if/afl_stream_if.sv
 rtl/if/afl_rd_client_if.sv
@@ -7,8 +9,12 @@ rtl/geom/afl_src_pkg.sv
 rtl/geom/afl_geom_pkg.sv
 rtl/geom/afl_geom_setup.sv
 rtl/geom/afl_geom_walk.sv
+rtl/geom/afl_geom_delay.sv
+rtl/geom/afl_geom_persp_lane.sv
+rtl/geom/afl_geom_persp.sv
 rtl/geom/afl_geom_warp.sv
 rtl/geom/afl_geom_fp.sv
+rtl/geom/afl_geom_split.sv
 rtl/geom/afl_geom.sv
 rtl/geom/afl_geom_chk.sv
 rtl/geom/afl_geom_bind.sv

@@ -4,7 +4,7 @@ module tb_afl_geom;
   import afl_pkg::*;
   import afl_src_pkg::*;
 
-  localparam int FillCycles = 30;
+  localparam int FillCycles = 60;
   localparam int unsigned TimeoutCycles = 2_000_000;
   localparam int unsigned Jobs = 12;
   localparam int unsigned PassesPerJob = 30;

@@ -1,0 +1,149 @@
+// Perspective and affine positions of a quad. The matrix rows are evaluated
+// exactly for lane 0 with the products split into 16-bit halves, the other
+// lanes add a multiple of the X coefficient, and each lane then divides by W
+// in its own afl_geom_persp_lane. The latency is PERSP_LATENCY clocks of
+// enable, with no stall inside.
+module afl_geom_persp
+  import afl_pkg::*;
+  import afl_geom_pkg::*;
+(
+    input logic           clk,
+          afl_cfg_if.unit cfg,
+    input logic           enable,
+
+    input afl_coord_t              x,
+    input afl_coord_t              y,
+    input logic       [SLOT_W-1:0] slot,
+
+    output logic signed [PPC-1:0][PROJ_W-1:0] pu,
+    output logic signed [PPC-1:0][PROJ_W-1:0] pv,
+    output logic        [PPC-1:0]             invalid
+);
+
+  localparam int unsigned Rows = 3;
+  localparam int unsigned HalfCoordW = COORD_W + 2;
+  localparam int unsigned PartW = 16 + HalfCoordW;
+
+  typedef logic signed [PERSP_W-1:0] term_t;
+  typedef logic signed [HalfCoordW-1:0] half_t;
+
+  // Stage 1: pixel centers in half pixels and the slot's matrix
+  half_t xh_1;
+  half_t yh_1;
+  logic [8:0][31:0] matrix_1;
+  logic affine_1;
+
+  logic signed [COORD_W:0] dx_0;
+  logic signed [COORD_W:0] dy_0;
+
+  assign dx_0 = $signed({1'b0, x}) - $signed({1'b0, cfg.cfg.slot[slot].dst_rect.left});
+  assign dy_0 = $signed({1'b0, y}) - $signed({1'b0, cfg.cfg.slot[slot].dst_rect.top});
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      xh_1 <= {dx_0, 1'b1};
+      yh_1 <= {dy_0, 1'b1};
+      matrix_1 <= cfg.cfg.slot[slot].persp;
+      affine_1 <= !cfg.cfg.slot[slot].ctrl.ipt_mode;
+    end
+  end
+
+  // Stage 2: halves of m Xh and m Yh, the constant and lane steps
+  logic signed [Rows-1:0][PartW-1:0] x_hi_2;
+  logic signed [Rows-1:0][PartW-1:0] x_lo_2;
+  logic signed [Rows-1:0][PartW-1:0] y_hi_2;
+  logic signed [Rows-1:0][PartW-1:0] y_lo_2;
+  term_t [Rows-1:0] constant_2;
+  term_t [Rows-1:0] step_2;
+  logic affine_2;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      for (int row = 0; row < Rows; row++) begin
+        logic [31:0] mx;
+        logic [31:0] my;
+        logic [31:0] mc;
+        mx = matrix_1[3*row];
+        my = matrix_1[3*row+1];
+        mc = matrix_1[3*row+2];
+        x_hi_2[row] <= $signed(mx[31:16]) * xh_1;
+        x_lo_2[row] <= $signed({1'b0, mx[15:0]}) * xh_1;
+        y_hi_2[row] <= $signed(my[31:16]) * yh_1;
+        y_lo_2[row] <= $signed({1'b0, my[15:0]}) * yh_1;
+        constant_2[row] <= term_t'($signed(mc)) <<< (row == Rows - 1 ? 3 : 11);
+        step_2[row] <= term_t'($signed(mx)) <<< 1;
+      end
+      affine_2 <= affine_1;
+    end
+  end
+
+  // Stage 3: X and Y terms, lane offsets
+  term_t [Rows-1:0] x_term_3;
+  term_t [Rows-1:0] y_term_3;
+  term_t [Rows-1:0] constant_3;
+  term_t [Rows-1:0][PPC-1:0] lane_step_3;
+  logic affine_3;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      for (int row = 0; row < Rows; row++) begin
+        x_term_3[row]   <= (term_t'(x_hi_2[row]) <<< 16) + term_t'(x_lo_2[row]);
+        y_term_3[row]   <= (term_t'(y_hi_2[row]) <<< 16) + term_t'(y_lo_2[row]);
+        constant_3[row] <= constant_2[row];
+        for (int lane = 0; lane < PPC; lane++) begin
+          lane_step_3[row][lane] <= (lane[0] ? step_2[row] : '0) +
+              (lane[1] ? step_2[row] <<< 1 : '0);
+        end
+      end
+      affine_3 <= affine_2;
+    end
+  end
+
+  // Stage 4: lane 0 without the constant, constant per lane
+  term_t [Rows-1:0] base_4;
+  term_t [Rows-1:0][PPC-1:0] offset_4;
+  logic affine_4;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      for (int row = 0; row < Rows; row++) begin
+        base_4[row] <= x_term_3[row] + y_term_3[row];
+        for (int lane = 0; lane < PPC; lane++) begin
+          offset_4[row][lane] <= constant_3[row] + lane_step_3[row][lane];
+        end
+      end
+      affine_4 <= affine_3;
+    end
+  end
+
+  // Stage 5: U, V and W per lane
+  term_t [Rows-1:0][PPC-1:0] value_5;
+  logic affine_5;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      for (int row = 0; row < Rows; row++) begin
+        for (int lane = 0; lane < PPC; lane++) begin
+          value_5[row][lane] <= base_4[row] + offset_4[row][lane];
+        end
+      end
+      affine_5 <= affine_4;
+    end
+  end
+
+  // Divide
+  for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
+    afl_geom_persp_lane u_lane (
+        .clk    (clk),
+        .enable (enable),
+        .affine (affine_5),
+        .u      (value_5[0][lane]),
+        .v      (value_5[1][lane]),
+        .w      (value_5[2][lane]),
+        .pu     (pu[lane]),
+        .pv     (pv[lane]),
+        .invalid(invalid[lane])
+    );
+  end
+
+endmodule
