@@ -1,9 +1,10 @@
 // Footprint stages of the geometry engine. For each quad they cut the lane
 // mask to the pass box and the slot's clear rectangles, turn each lane's
-// position into its first tap and phases, and flag lanes for fill. Scale
-// quads also get the window at their smallest tap. Warp taps are clamped to
-// within three of the source box, which changes no sample because the cache
-// clamps every tap to the box, and lets far-out lanes share a footprint.
+// position into its first tap and phases, and flag lanes for fill. First taps
+// are clamped to within a block of the source box, which changes no sample
+// because the cache clamps every tap to the box, and lets far-out lanes share
+// a footprint. A quad with a 10-tap axis is sent whole, with its window at
+// its smallest tap.
 module afl_geom_fp
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -58,10 +59,21 @@ module afl_geom_fp
     endcase
   endfunction
 
-  function automatic afl_tap_t clamp_warp(input afl_tap_t value, input afl_coord_t low,
-                                          input afl_coord_t high);
-    if (value < afl_tap_t'(low) - afl_tap_t'(3)) begin
-      return afl_tap_t'(low) - afl_tap_t'(3);
+  function automatic logic [3:0] block(input afl_filter_len_e length);
+    case (length)
+      FILTER_2TAP: return 4'd2;
+      FILTER_5TAP: return 4'd5;
+      FILTER_10TAP: return 4'd10;
+      default: return 4'd1;
+    endcase
+  endfunction
+
+  function automatic afl_tap_t clamp_block(input afl_tap_t value, input afl_coord_t low,
+                                           input afl_coord_t high, input logic [3:0] count);
+    afl_tap_t first;
+    first = afl_tap_t'(low) - afl_tap_t'(count) + afl_tap_t'(1);
+    if (value < first) begin
+      return first;
     end else if (value > afl_tap_t'(high)) begin
       return afl_tap_t'(high);
     end
@@ -125,6 +137,9 @@ module afl_geom_fp
   // Stage 2: first taps, phases, fill and clamp box
   afl_geom_quad_t item_2;
   logic warp_2;
+  logic whole_2;
+  logic [3:0] block_x_2;
+  logic [3:0] block_y_2;
   logic [PPC-1:0] lanes_2;
   logic [PPC-1:0] fill_2;
   afl_tap_t [PPC-1:0] tap_x_2;
@@ -140,6 +155,9 @@ module afl_geom_fp
     if (enable) begin
       item_2 <= item_1;
       warp_2 <= warp_1;
+      whole_2 <= !warp_1 && (length_x_1 == FILTER_10TAP || length_y_1 == FILTER_10TAP);
+      block_x_2 <= warp_1 ? 4'd4 : block(length_x_1);
+      block_y_2 <= warp_1 ? 4'd4 : block(length_y_1);
       lanes_2 <= lanes_1;
       transpose_2 <= warp_1 ? 1'b0 : transpose_1;
       length_x_2 <= length_x_1;
@@ -216,17 +234,20 @@ module afl_geom_fp
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      taps.quad  <= item_2;
-      taps.warp  <= warp_2;
+      taps.quad <= item_2;
+      taps.warp <= warp_2;
+      taps.whole <= whole_2;
+      taps.block_x <= block_x_2;
+      taps.block_y <= block_y_2;
       taps.lanes <= lanes_2;
-      taps.fill  <= fill_2 & lanes_2;
+      taps.fill <= fill_2 & lanes_2;
       for (int lane = 0; lane < PPC; lane++) begin
-        taps.tap_x[lane] <= warp_2 ? clamp_warp(
-            tap_x_2[lane], clamp_2.x0, clamp_2.x1 - 1'b1
-        ) : tap_x_2[lane];
-        taps.tap_y[lane] <= warp_2 ? clamp_warp(
-            tap_y_2[lane], clamp_2.y0, clamp_2.y1 - 1'b1
-        ) : tap_y_2[lane];
+        taps.tap_x[lane] <= whole_2 ? tap_x_2[lane] : clamp_block(
+            tap_x_2[lane], clamp_2.x0, clamp_2.x1 - 1'b1, block_x_2
+        );
+        taps.tap_y[lane] <= whole_2 ? tap_y_2[lane] : clamp_block(
+            tap_y_2[lane], clamp_2.y0, clamp_2.y1 - 1'b1, block_y_2
+        );
       end
       taps.phase_x <= phase_x_2;
       taps.phase_y <= phase_y_2;

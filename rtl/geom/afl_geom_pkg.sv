@@ -57,28 +57,31 @@ package afl_geom_pkg;
   typedef struct packed {
     afl_geom_quad_t              quad;
     logic                        warp;
+    logic                        whole;      // one request, window at the smallest tap
+    logic [3:0]                  block_x;    // taps per lane
+    logic [3:0]                  block_y;
     logic [PPC-1:0]              lanes;
     logic [PPC-1:0]              fill;
-    afl_tap_t [PPC-1:0]          tap_x;      // first tap, clamped in warp mode
+    afl_tap_t [PPC-1:0]          tap_x;      // first tap, clamped unless whole
     afl_tap_t [PPC-1:0]          tap_y;
     logic [PPC-1:0][PHASE_W-1:0] phase_x;
     logic [PPC-1:0][PHASE_W-1:0] phase_y;
     logic                        transpose;
     afl_box_t                    clamp;      // source box
-    afl_tap_t                    window_x;   // scale mode window and tap span
+    afl_tap_t                    window_x;   // window and tap span when whole
     afl_tap_t                    window_y;
     afl_tap_t                    span_x;
     afl_tap_t                    span_y;
   } afl_geom_taps_t;
 
-  // Pairwise tap relations of a warp quad, [a][b] compares lane b with lane a
+  // Pairwise tap relations of a quad, [a][b] compares lane b with lane a
   typedef struct packed {
     logic [PPC-1:0][PPC-1:0]      x_le;    // x(a) <= x(b)
-    logic [PPC-1:0][PPC-1:0]      x_near;  // x(b) - x(a) <= 4
+    logic [PPC-1:0][PPC-1:0]      x_near;  // both blocks fit in the footprint's width
     logic [PPC-1:0][PPC-1:0][2:0] x_diff;  // x(b) - x(a), low bits
     logic [PPC-1:0][PPC-1:0]      y_le;
-    logic [PPC-1:0][PPC-1:0]      y_near;  // y(b) - y(a) <= 1
-    logic [PPC-1:0][PPC-1:0]      y_diff;
+    logic [PPC-1:0][PPC-1:0]      y_near;
+    logic [PPC-1:0][PPC-1:0][2:0] y_diff;
   } afl_geom_pairs_t;
 
 endpackage

@@ -1,9 +1,10 @@
-// Footprint requests of the geometry engine. A scale quad is one request
-// with its window at the smallest tap. A warp quad is cut into requests whose
-// lanes' 4x4 tap blocks fit one 8x5 footprint: each clock takes the remaining
-// lane with the leftmost block, the lanes within four columns of it, the
-// topmost of those, and every one of them within a row of that. Most warp
-// quads fit in one request; each further request stalls the stages before.
+// Footprint requests of the geometry engine. A quad is cut into requests
+// whose lanes' tap blocks fit one 8x5 footprint: each clock takes the
+// remaining lane with the leftmost block, the lanes whose blocks end within
+// the footprint's width of it, the topmost of those, and every one of them
+// whose block ends within the footprint's height of that. Most quads fit in
+// one request; each further request stalls the stages before. A quad marked
+// whole is one request with its window at its smallest tap.
 module afl_geom_split
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -22,7 +23,7 @@ module afl_geom_split
 );
 
   localparam int unsigned WindowW = COORD_W + 1;
-  localparam afl_tap_t BlockEnd = afl_tap_t'(3);
+
 
   typedef logic [PPC-1:0] mask_t;
 
@@ -54,11 +55,11 @@ module afl_geom_split
           dx = taps.tap_x[b] - taps.tap_x[a];
           dy = taps.tap_y[b] - taps.tap_y[a];
           pairs_1.x_le[a][b]   <= taps.tap_x[a] <= taps.tap_x[b];
-          pairs_1.x_near[a][b] <= dx <= afl_tap_t'(FP_COLS - 4);
+          pairs_1.x_near[a][b] <= dx <= afl_tap_t'(FP_COLS) - afl_tap_t'(taps.block_x);
           pairs_1.x_diff[a][b] <= dx[2:0];
           pairs_1.y_le[a][b]   <= taps.tap_y[a] <= taps.tap_y[b];
-          pairs_1.y_near[a][b] <= dy <= afl_tap_t'(FP_ROWS - 4);
-          pairs_1.y_diff[a][b] <= dy[0];
+          pairs_1.y_near[a][b] <= dy <= afl_tap_t'(FP_ROWS) - afl_tap_t'(taps.block_y);
+          pairs_1.y_diff[a][b] <= dy[2:0];
         end
       end
     end
@@ -106,7 +107,7 @@ module afl_geom_split
     column_2 = remain_2 & row_of(left_2, pairs_2.x_near);
     top_2 = lowest(column_2, pairs_2.y_le);
     group_2 = column_2 & row_of(top_2, pairs_2.y_near);
-    last_2 = !taps_2.warp || (remain_2 & ~group_2) == '0;
+    last_2 = taps_2.whole || (remain_2 & ~group_2) == '0;
   end
 
   assign enable_front = !valid_2 || (enable_back && last_2);
@@ -140,7 +141,7 @@ module afl_geom_split
   afl_tap_t window_x_3;
   afl_tap_t window_y_3;
   logic [2:0] reach_x_3;
-  logic reach_y_3;
+  logic [2:0] reach_y_3;
   logic [PPC-1:0][FP_COL_W-1:0] col_3;
   logic [PPC-1:0][FP_ROW_W-1:0] row_3;
 
@@ -155,19 +156,19 @@ module afl_geom_split
   always_ff @(posedge clk) begin
     if (enable_back) begin
       logic [2:0] reach_x;
-      logic reach_y;
+      logic [2:0] reach_y;
       taps_3 <= taps_2;
       last_3 <= last_2;
-      group_3 <= taps_2.warp ? group_2 : taps_2.lanes & ~taps_2.fill;
+      group_3 <= taps_2.whole ? taps_2.lanes & ~taps_2.fill : group_2;
       window_x_3 <= taps_2.window_x;
       window_y_3 <= taps_2.window_y;
       reach_x = '0;
-      reach_y = 1'b0;
+      reach_y = '0;
       for (int lane = 0; lane < PPC; lane++) begin
         logic [2:0] dx;
-        logic dy;
+        logic [2:0] dy;
         dx = '0;
-        dy = 1'b0;
+        dy = '0;
         for (int a = 0; a < PPC; a++) begin
           if (left_2[a]) begin
             dx = dx | pairs_2.x_diff[a][lane];
@@ -175,14 +176,14 @@ module afl_geom_split
           if (top_2[a]) begin
             dy = dy | pairs_2.y_diff[a][lane];
           end
-          if (taps_2.warp && left_2[a]) begin
+          if (!taps_2.whole && left_2[a]) begin
             window_x_3 <= taps_2.tap_x[a];
           end
-          if (taps_2.warp && top_2[a]) begin
+          if (!taps_2.whole && top_2[a]) begin
             window_y_3 <= taps_2.tap_y[a];
           end
         end
-        if (!taps_2.warp) begin
+        if (taps_2.whole) begin
           col_3[lane] <= FP_COL_W'(taps_2.tap_x[lane] - taps_2.window_x);
           row_3[lane] <= FP_ROW_W'(taps_2.tap_y[lane] - taps_2.window_y);
         end else if (group_2[lane]) begin
@@ -191,7 +192,9 @@ module afl_geom_split
           if (dx > reach_x) begin
             reach_x = dx;
           end
-          reach_y = reach_y | dy;
+          if (dy > reach_y) begin
+            reach_y = dy;
+          end
         end else begin
           col_3[lane] <= '0;
           row_3[lane] <= '0;
@@ -230,8 +233,10 @@ module afl_geom_split
   afl_box_t fetch_3;
 
   always_comb begin
-    end_x_3 = taps_3.warp ? window_x_3 + BlockEnd + afl_tap_t'(reach_x_3) : taps_3.span_x;
-    end_y_3 = taps_3.warp ? window_y_3 + BlockEnd + afl_tap_t'(reach_y_3) : taps_3.span_y;
+    end_x_3 = taps_3.whole ? taps_3.span_x :
+        window_x_3 + afl_tap_t'(taps_3.block_x) - afl_tap_t'(1) + afl_tap_t'(reach_x_3);
+    end_y_3 = taps_3.whole ? taps_3.span_y :
+        window_y_3 + afl_tap_t'(taps_3.block_y) - afl_tap_t'(1) + afl_tap_t'(reach_y_3);
     fetch_3.x0 = clamp_tap(window_x_3, taps_3.clamp.x0, taps_3.clamp.x1 - 1'b1);
     fetch_3.y0 = clamp_tap(window_y_3, taps_3.clamp.y0, taps_3.clamp.y1 - 1'b1);
     fetch_3.x1 = clamp_tap(end_x_3, taps_3.clamp.x0, taps_3.clamp.x1 - 1'b1) + 1'b1;
@@ -265,7 +270,7 @@ module afl_geom_split
     rec_3.plan.col = col_3;
     rec_3.plan.row = row_3;
     for (int lane = 0; lane < PPC; lane++) begin
-      if (!taps_3.warp || group_3[lane]) begin
+      if (taps_3.whole || group_3[lane]) begin
         rec_3.plan.phase_x[lane] = taps_3.phase_x[lane];
         rec_3.plan.phase_y[lane] = taps_3.phase_y[lane];
       end

@@ -41,14 +41,14 @@ package afl_src_pkg;
   } afl_src_dest_t;
 
   // Resampler plan for one footprint request. A quad comes as one request, or
-  // in warp mode as several consecutive ones when its lanes' 4x4 tap blocks do
-  // not fit one footprint. Each request filters the lanes in part_lanes from
-  // its own footprint, and part_last marks the quad's last request, after which
-  // the quad leaves the resampler. Every request of a quad carries the same
-  // destination record, except that pass_end is set only on the last one. In
-  // warp mode the phases, rows and columns of lanes outside part_lanes are
-  // zero. A scale-mode quad is one request with part_last set and part_lanes
-  // holding the lanes that take source data.
+  // as several consecutive ones when its lanes' tap blocks (4x4 in warp mode,
+  // the filter lengths in scale mode) do not fit one footprint. Each request
+  // filters the lanes in part_lanes from its own footprint, and part_last marks
+  // the quad's last request, after which the quad leaves the resampler. Every
+  // request of a quad carries the same destination record, except that
+  // pass_end is set only on the last one. Phases, rows and columns of lanes
+  // outside part_lanes are zero. A quad with a 10-tap axis is one request with
+  // its window at its smallest tap and the phases of every lane.
   typedef struct packed {
     logic                         warp;         // 4x4 taps per lane, LDC filter
     logic [PPC-1:0]               part_lanes;

@@ -155,48 +155,117 @@ module tb_afl_geom;
           rec.plan.phase_x[lane] = PHASE_W'(px >> 11);
           rec.plan.phase_y[lane] = PHASE_W'(py >> 11);
         end
-        for (int lane = 0; lane < PPC; lane++) begin
-          rec.plan.col[lane] = FP_COL_W'(tap_x[lane] - window_x);
-          rec.plan.row[lane] = FP_ROW_W'(tap_y[lane] - window_y);
-        end
         rec.plan.transpose = s.ctrl.transpose;
-        rec.plan.part_lanes = quad.lanes & ~quad.fill;
-        rec.plan.part_last = 1'b1;
-        rec.dest = dest_pack(quad);
-        req = '0;
-        req.nofetch = pass.background || (quad.lanes & ~quad.fill) == '0;
-        req.slot = pass.slot;
-        req.x = (COORD_W + 1)'(window_x);
-        req.y = (COORD_W + 1)'(window_y);
-        // Fetch box: the source box cut to the span of the taps
-        begin
-          longint box_x0;
-          longint box_y0;
-          longint box_x1;
-          longint box_y1;
-          longint last_x;
-          longint last_y;
-          box_x0 = longint'(s.src_rect.left[31:16]);
-          box_y0 = longint'(s.src_rect.top[31:16]);
-          box_x1 = (longint'(s.src_rect.right) + Unit - 1) >> 16;
-          box_y1 = (longint'(s.src_rect.bottom) + Unit - 1) >> 16;
-          last_x = tap_x[0];
-          last_y = tap_y[0];
-          for (int lane = 1; lane < PPC; lane++) begin
-            last_x = tap_x[lane] > last_x ? tap_x[lane] : last_x;
-            last_y = tap_y[lane] > last_y ? tap_y[lane] : last_y;
-          end
-          last_x += tap_count(s.sclr.length_x) - 1;
-          last_y += tap_count(s.sclr.length_y) - 1;
-          req.clamp.x0 = COORD_W'(clamp3(window_x, box_x0, box_x1 - 1));
-          req.clamp.y0 = COORD_W'(clamp3(window_y, box_y0, box_y1 - 1));
-          req.clamp.x1 = COORD_W'(clamp3(last_x, box_x0, box_x1 - 1) + 1);
-          req.clamp.y1 = COORD_W'(clamp3(last_y, box_y0, box_y1 - 1) + 1);
-        end
-        req.rec = rec;
-        expected.push_back(req);
+        model_requests(pass, s, quad, rec, tap_x, tap_y, window_x, window_y);
       end
     end
+  endtask
+
+  // Requests of one quad: whole with a 10-tap axis, else cut so that every
+  // request's tap blocks fit the footprint
+  task automatic model_requests(input afl_pass_t pass, input afl_slot_cfg_t s,
+                                input afl_quad_t quad, input afl_src_rec_t quad_rec,
+                                input longint raw_x[PPC], input longint raw_y[PPC],
+                                input longint min_x, input longint min_y);
+    longint block_x;
+    longint block_y;
+    longint box_x0;
+    longint box_y0;
+    longint box_x1;
+    longint box_y1;
+    longint tx[PPC];
+    longint ty[PPC];
+    logic [PPC-1:0] remain;
+    bit whole;
+    block_x = tap_count(s.sclr.length_x);
+    block_y = tap_count(s.sclr.length_y);
+    whole   = block_x == 10 || block_y == 10;
+    box_x0  = longint'(s.src_rect.left[31:16]);
+    box_y0  = longint'(s.src_rect.top[31:16]);
+    box_x1  = (longint'(s.src_rect.right) + Unit - 1) >> 16;
+    box_y1  = (longint'(s.src_rect.bottom) + Unit - 1) >> 16;
+    for (int lane = 0; lane < PPC; lane++) begin
+      tx[lane] = whole ? raw_x[lane] : clamp3(raw_x[lane], box_x0 - block_x + 1, box_x1 - 1);
+      ty[lane] = whole ? raw_y[lane] : clamp3(raw_y[lane], box_y0 - block_y + 1, box_y1 - 1);
+    end
+    remain = quad.lanes & ~quad.fill;
+    do begin
+      afl_fp_req_t req;
+      afl_src_rec_t rec;
+      afl_quad_t part;
+      logic [PPC-1:0] group;
+      longint window_x;
+      longint window_y;
+      longint end_x;
+      longint end_y;
+      int left;
+      int top;
+      rec = quad_rec;
+      part = quad;
+      left = -1;
+      top = -1;
+      group = '0;
+      window_x = min_x;
+      window_y = min_y;
+      if (whole) begin
+        group = remain;
+        end_x = -1;
+        end_y = -1;
+        for (int lane = 0; lane < PPC; lane++) begin
+          rec.plan.col[lane] = FP_COL_W'(tx[lane] - min_x);
+          rec.plan.row[lane] = FP_ROW_W'(ty[lane] - min_y);
+          end_x = max2(end_x, tx[lane] + block_x - 1);
+          end_y = max2(end_y, ty[lane] + block_y - 1);
+        end
+      end else begin
+        for (int lane = 0; lane < PPC; lane++) begin
+          if (remain[lane] && (left < 0 || tx[lane] < tx[left])) left = lane;
+        end
+        for (int lane = 0; lane < PPC; lane++) begin
+          if (remain[lane] && tx[lane] - tx[left] <= FP_COLS - block_x
+              && (top < 0 || ty[lane] < ty[top])) begin
+            top = lane;
+          end
+        end
+        for (int lane = 0; lane < PPC; lane++) begin
+          group[lane] = left >= 0 && remain[lane] && tx[lane] - tx[left] <= FP_COLS - block_x
+              && ty[lane] - ty[top] <= FP_ROWS - block_y;
+        end
+        if (left >= 0) begin
+          window_x = tx[left];
+          window_y = ty[top];
+        end
+        end_x = window_x + block_x - 1;
+        end_y = window_y + block_y - 1;
+        for (int lane = 0; lane < PPC; lane++) begin
+          rec.plan.col[lane] = group[lane] ? FP_COL_W'(tx[lane] - window_x) : '0;
+          rec.plan.row[lane] = group[lane] ? FP_ROW_W'(ty[lane] - window_y) : '0;
+          if (!group[lane]) begin
+            rec.plan.phase_x[lane] = '0;
+            rec.plan.phase_y[lane] = '0;
+          end else begin
+            end_x = max2(end_x, tx[lane] + block_x - 1);
+            end_y = max2(end_y, ty[lane] + block_y - 1);
+          end
+        end
+      end
+      remain = whole ? '0 : remain & ~group;
+      part.pass_end = quad.pass_end && remain == '0;
+      rec.plan.part_lanes = group;
+      rec.plan.part_last = remain == '0;
+      rec.dest = dest_pack(part);
+      req = '0;
+      req.nofetch = pass.background || group == '0;
+      req.slot = pass.slot;
+      req.x = (COORD_W + 1)'(window_x);
+      req.y = (COORD_W + 1)'(window_y);
+      req.clamp.x0 = COORD_W'(clamp3(window_x, box_x0, box_x1 - 1));
+      req.clamp.y0 = COORD_W'(clamp3(window_y, box_y0, box_y1 - 1));
+      req.clamp.x1 = COORD_W'(clamp3(end_x, box_x0, box_x1 - 1) + 1);
+      req.clamp.y1 = COORD_W'(clamp3(end_y, box_y0, box_y1 - 1) + 1);
+      req.rec = rec;
+      expected.push_back(req);
+    end while (remain != '0);
   endtask
 
   function automatic longint tap_count(input afl_filter_len_e length);
