@@ -83,29 +83,143 @@ A tile with no pass gets a background pass. Passes in flight are limited to
 Geometry engine
 ---------------
 
-``afl_geom_setup`` prepares each pass in five stages: the walk bounds, the
-source position of the first quad (the only multiply per pass, split over
-two stages) and the increments per lane, quad and row.
-``afl_geom_walk`` then walks quads of PPC pixels aligned to PPC in
-composition coordinates, with U14.16 adds only, and ``afl_geom_fp`` turns a
-quad into a footprint request in four stages: lane mask (pass box and masked
-clear rectangles), lane positions, phases, first taps, fill flags, the
-window at the smallest tap and the record for the resampler.
+The engine is a chain of pipelines, each moving as one and stalling only at
+its end:
 
-The request's clamp box is the source box cut down to the span of the quad's
-taps. The cache replaces columns and rows outside it by the nearest inside,
-which gives clamping at the source edge, and it fetches only lines that the
-taps touch. Without the cut, a 1:1 quad's 8x5 window reached four rows below
-and one line to the right of what it needed, and four layers read 1.55 times
-their pixels. Every item of a pass, including background items and quads
-without lanes, flows to the blender; items that need no pixels carry
-``nofetch``.
+=================== ==========================================================
+module              job
+=================== ==========================================================
+``afl_geom_setup``  per pass: walk bounds, first scale position, increments
+``afl_geom_walk``   one quad of PPC pixels per clock in raster order
+``afl_geom_warp``   a source position for every lane (scale, matrix or mesh)
+``afl_geom_fp``     lane mask, first taps, phases and fill flags
+``afl_geom_split``  one or more footprint requests per quad, and their records
+=================== ==========================================================
+
+Setup takes five stages for the walk bounds, the source position of the first
+quad (the only multiply per pass, split over two stages) and the increments
+per lane, quad and row. The walk then needs only U14.16 adds. Every item of a
+pass, including background items and quads without lanes, flows to the
+blender; items that need no pixels carry ``nofetch``.
+
+Perspective and affine
+~~~~~~~~~~~~~~~~~~~~~~
+
+``afl_geom_persp`` evaluates the three matrix rows exactly, once per quad.
+Each 32-bit coefficient times the 18-bit half-pixel coordinate is split into
+two 16x18 products, so a quad needs twelve of them, and the other lanes add
+multiples of twice the X coefficient. Each lane then has its own divide in
+``afl_geom_persp_lane``. ``afl_recip`` finds W's leading one, looks up a
+13-bit seed in a 512-entry table (``afl_recip_seed``, a constant table
+written by ``sw/recip_seed.py``) and does one Newton step with two 12x13 and
+two 13x14 products. U and V are shifted by the exponent, saturated to 33
+bits and multiplied by the 24-bit reciprocal in four 17x12 partial products
+each. An affine slot takes the same path with the exponent forced to 31,
+which is the plain shift by 9 of the specification, and skips the multiply.
+The whole position path is 20 clocks deep and takes a quad every clock, so
+perspective and affine run at four pixels per clock.
+
+The Newton step leaves a relative error of about 2^-20 in the reciprocal, so
+a position of 4,096 pixels is off by about 1/250 pixel. The unit testbench
+``tb_afl_geom_warp`` measures it (see "Geometry accuracy" below).
+
+Sparse mesh
+~~~~~~~~~~~
+
+The mesh needs point rows ahead of the walk, so every mesh pass is also
+handed, as it enters the engine, to ``afl_geom_mesh_fetch``. That module runs
+the pass box's corners through ``afl_geom_mesh_map`` (the region search of
+the specification) to get the pass's first and last point rows and columns,
+pushes a plan (first row slot, first row, first word) for the interpolation,
+and then gives each point row the next of 20 row slots of the point buffer.
+A row is read in bursts of up to eight words that never cross 4 KB, with the
+mesh client's 16 tags used in turn. A slot is ready when all its words are
+in.
+
+The point buffer is four 1R1W banks of 90 words of 256 bits (four points per
+word), indexed by row slot parity and word parity. A slot holds 17 words,
+which is the 65 points a 64-pixel pass spans at spacing 1. Any quad needs at
+most five consecutive points from each of two consecutive rows, which lie in
+two consecutive words, so one read of each bank serves the whole quad.
+
+In ``afl_geom_warp`` the first segment maps every quad into the mesh (six
+stages), and a mesh quad may only leave it when both of its rows are ready.
+That gate is the only place the mesh can stall the walk. When a quad moves to
+a new point row, the row above is released, and the last quad of a pass
+releases the pass's last two rows, so the fetch runs as far ahead as 20 slots
+allow, into the next pass. At spacing 1 a point row lasts 16 clocks of walk,
+so the buffer holds 18 rows (288 clocks) ahead of the walk; at spacing 2^s
+it holds 2^s times as much, up to the end of the pass and into the next one.
+The interpolation reads the banks, picks each lane's four points and computes
+the bilinear sum exactly in seven stages with three small multiplies (33x8,
+33x8, 43x8) per lane and axis, then floors it to 2^-16.
+
+Footprint requests
+~~~~~~~~~~~~~~~~~~
+
+``afl_geom_fp`` turns positions into first taps and phases: scale positions
+as the specification's scale rule says, warp positions rounded to the nearest
+1/32 pixel with the first of four taps one column left. First taps are
+clamped to within one block of the source box (for example
+[floor(SrcLeft) - 3, ceil(SrcRight) - 1] for the 4x4 warp block). This
+changes no sample, because the cache clamps every tap to the box, but it lets
+lanes far outside the source share a footprint.
+
+``afl_geom_split`` then cuts the quad. Each clock it takes the remaining lane
+with the leftmost block, the lanes whose blocks end within the footprint's
+eight columns of it, the topmost of those, and the ones among them whose
+blocks end within its five rows. Those lanes form one request; the quad stays
+until no lane is left, stalling the stages before it. The comparisons
+between every pair of lanes are registered the clock before, so the loop
+itself is a few gates of one-hot logic. A quad with a 10-tap axis cannot be
+cut this way and goes whole, with its window at the smallest tap, because
+its vertical taps will come from the strip buffer. At 1:1 and for upscales a
+quad is always one request, so the scale throughput is unchanged; a warp quad
+is one request for rotations up to 19 degrees at 1:1.
+
+The request's clamp box is the source box cut down to the span of the
+request's own taps. The cache replaces columns and rows outside it by the
+nearest inside, which gives clamping at the source edge, and it fetches only
+lines that the taps touch. Without the cut, a 1:1 quad's 8x5 window reached
+four rows below and one line to the right of what it needed, and four layers
+read 1.55 times their pixels.
 
 The record (``afl_src_pkg::afl_src_rec_t``, 192 bits) holds the destination
-quad in compact form and the plan for the resampler: per-lane phases and first
-tap positions in the footprint, and strip buffer control. The unpack stage
-also reads the plan, to raise FP16 warnings only for pixels under live taps.
-Warp mode (``afl_geom_warp``) has its entry points but is not built.
+quad in compact form and the plan for the resampler:
+
+================ ===============================================================
+field            meaning
+================ ===============================================================
+``warp``         the slot is in a warp mode: 4x4 taps per lane, LDC filter
+``part_lanes``   lanes filtered from this request's footprint
+``part_last``    last request of the quad; the quad leaves the resampler after it
+``col``, ``row`` first tap column and row of each lane in the footprint
+``phase_x/y``    phase of each lane, 0 to 31
+``transpose``    scale lanes run along the source Y axis
+``strip_*``      strip buffer control (not used yet)
+================ ===============================================================
+
+Every request of a quad carries the same destination part, except that
+``pass_end`` is set only on the quad's last request, and the requests of a
+quad follow each other. The unpack stage also reads the plan, to raise FP16
+warnings only for pixels under live taps.
+
+Geometry accuracy
+~~~~~~~~~~~~~~~~~
+
+``tb_afl_geom_warp`` compares every position at the output of
+``afl_geom_warp`` bit for bit with the integer steps of the interface
+specification, and measures it against the specification's formula in double
+precision (SystemVerilog ``real``). It covers a 4096x2160 destination
+through every ninth row, all 4,096 columns of each (983,040 pixels per case),
+which resolves 0.1 % many times over. The cases are two head-pose
+reprojections, a 5-degree rotation and a keystone for perspective, a 30-degree
+rotation with scaling and a small correction for affine, and barrel and
+pincushion meshes at spacings 1, 8, 32 and 128 and with 4x4 regions of mixed
+spacings. A matrix whose W reaches zero inside the frame checks invalid and
+saturated positions bit for bit and is left out of the figures. The run
+prints one ``PERF`` line per mode and the mesh rates at 200 clocks of read
+latency.
 
 Surface cache
 -------------
@@ -245,6 +359,7 @@ RAM                             organization                     bits
 =============================== ================================ ==========
 surface cache data              16 banks x 128 x 256, one port   512 K
 cache latency FIFO              256 x 493, 1R1W                  126 K
+mesh point buffer               4 banks x 90 x 256, 1R1W         92 K
 resampler strip buffer          12 rows x 17 x 256, 1R1W         52 K
 tile accumulators               2 x 4 lanes x 512 x 80, 1R1W     320 K
 read DMA half-word store        128 x 129, 1R1W (small build)    16 K

@@ -26,6 +26,13 @@ module afl_geom
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic mesh_req_valid;
+  logic mesh_req_ready;
+  logic [ADDR_W-1:0] mesh_req_addr;
+  logic [7:0] mesh_req_len;
+  logic [RD_TAG_W-1:0] mesh_req_tag;
+  logic mesh_resp_valid;
+  logic [RD_TAG_W-1:0] mesh_resp_tag;
+  logic mesh_resp_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign pass_in_valid = pass_in.valid;
@@ -35,6 +42,13 @@ module afl_geom
   assign fp_req_out.data = fp_req_data;
   assign fp_req_ready = fp_req_out.ready;
   assign mesh_req_valid = mesh_rd.req_valid;
+  assign mesh_req_ready = mesh_rd.req_ready;
+  assign mesh_req_addr = mesh_rd.req_addr;
+  assign mesh_req_len = mesh_rd.req_len;
+  assign mesh_req_tag = mesh_rd.req_tag;
+  assign mesh_resp_valid = mesh_rd.resp_valid;
+  assign mesh_resp_tag = mesh_rd.resp_tag;
+  assign mesh_resp_last = mesh_rd.resp_last;
 
   // Pass input
   logic pass_valid;
@@ -54,6 +68,15 @@ module afl_geom
       .out_data (pass)
   );
 
+  // A mesh pass also goes to the mesh reads, which plan its rows at once
+  logic mesh_pass;
+  logic mesh_pass_ready;
+  logic setup_ready;
+
+  assign mesh_pass = HAS_MESH && !pass.background &&
+      cfg.cfg.slot[pass.slot].ctrl.geo_mode == GEO_MESH;
+  assign pass_ready = setup_ready && (mesh_pass_ready || !mesh_pass);
+
   // Setup
   logic ctx_valid;
   logic ctx_ready;
@@ -63,8 +86,8 @@ module afl_geom
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
-      .pass_valid(pass_valid),
-      .pass_ready(pass_ready),
+      .pass_valid(pass_valid && (mesh_pass_ready || !mesh_pass)),
+      .pass_ready(setup_ready),
       .pass      (pass),
       .ctx_valid (ctx_valid),
       .ctx_ready (ctx_ready),
@@ -93,16 +116,19 @@ module afl_geom
   afl_geom_lanes_t lanes;
 
   afl_geom_warp u_warp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .mesh_rd    (mesh_rd),
-      .item_valid (item_valid),
-      .item_ready (item_ready),
-      .item       (item),
-      .lanes_valid(lanes_valid),
-      .lanes_ready(lanes_ready),
-      .lanes      (lanes)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .mesh_rd        (mesh_rd),
+      .mesh_pass_valid(pass_valid && mesh_pass && setup_ready),
+      .mesh_pass_ready(mesh_pass_ready),
+      .mesh_pass      (pass),
+      .item_valid     (item_valid),
+      .item_ready     (item_ready),
+      .item           (item),
+      .lanes_valid    (lanes_valid),
+      .lanes_ready    (lanes_ready),
+      .lanes          (lanes)
   );
 
   // Taps

@@ -3,15 +3,22 @@ module afl_geom_chk
   import afl_pkg::*;
   import afl_src_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        pass_valid,
-    input logic        pass_ready,
-    input afl_pass_t   pass_data,
-    input logic        req_valid,
-    input logic        req_ready,
-    input afl_fp_req_t req_data,
-    input logic        mesh_req_valid
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       pass_valid,
+    input logic                       pass_ready,
+    input afl_pass_t                  pass_data,
+    input logic                       req_valid,
+    input logic                       req_ready,
+    input afl_fp_req_t                req_data,
+    input logic                       mesh_req_valid,
+    input logic                       mesh_req_ready,
+    input logic        [  ADDR_W-1:0] mesh_req_addr,
+    input logic        [         7:0] mesh_req_len,
+    input logic        [RD_TAG_W-1:0] mesh_req_tag,
+    input logic                       mesh_resp_valid,
+    input logic        [RD_TAG_W-1:0] mesh_resp_tag,
+    input logic                       mesh_resp_last
 );
 
   localparam int unsigned Depth = 32;
@@ -114,8 +121,106 @@ module afl_geom_chk
   a_pass_room :
   assert property (@(posedge clk) disable iff (!rst_n) pass_take |-> count_q < (PtrW + 1)'(Depth));
 
-  a_mesh_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !mesh_req_valid);
+  // Requests of one quad: consecutive, same quad, lanes split without overlap
+  logic part_open_q;
+  logic [PPC-1:0] part_seen_q;
+  afl_quad_t part_quad_q;
+  logic [PPC-1:0] live;
+
+  assign live = quad.lanes & ~quad.fill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      part_open_q <= 1'b0;
+      part_seen_q <= '0;
+    end else if (req_take) begin
+      part_open_q <= !rec.plan.part_last;
+      part_seen_q <= rec.plan.part_last ? '0 : part_seen_q | rec.plan.part_lanes;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_take) begin
+      part_quad_q <= quad;
+    end
+  end
+
+  a_part_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid |-> (rec.plan.part_lanes & ~live) == '0 && (rec.plan.part_lanes & part_seen_q) == '0);
+
+  a_part_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && rec.plan.part_last |-> (part_seen_q | rec.plan.part_lanes) == live);
+
+  a_part_same_quad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && part_open_q |-> quad.x == part_quad_q.x && quad.y == part_quad_q.y
+      && quad.slot == part_quad_q.slot && quad.lanes == part_quad_q.lanes);
+
+  a_part_pass_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !rec.plan.part_last |-> !quad.pass_end && !req_data.nofetch);
+
+  // Tap blocks inside the footprint
+  a_part_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && rec.plan.warp |-> taps_fit(
+      rec.plan
+  ));
+
+  function automatic logic taps_fit(input afl_src_plan_t plan);
+    for (int lane = 0; lane < PPC; lane++) begin
+      if (plan.part_lanes[lane] && (plan.col[lane] > FP_COL_W'(FP_COLS - 4)
+          || plan.row[lane] > FP_ROW_W'(FP_ROWS - 4))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Mesh reads
+  localparam int unsigned Tags = 2 ** RD_TAG_W;
+
+  logic [Tags-1:0] tag_out_q;
+  logic mesh_take;
+
+  assign mesh_take = mesh_req_valid && mesh_req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_out_q <= '0;
+    end else begin
+      if (mesh_take) begin
+        tag_out_q[mesh_req_tag] <= 1'b1;
+      end
+      if (mesh_resp_valid && mesh_resp_last) begin
+        tag_out_q[mesh_resp_tag] <= 1'b0;
+      end
+    end
+  end
+
+  a_mesh_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mesh_req_valid && !mesh_req_ready |=> mesh_req_valid && $stable(
+      {mesh_req_addr, mesh_req_len, mesh_req_tag}
+  ));
+
+  a_mesh_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mesh_req_valid |-> mesh_req_addr[4:0] == '0 && mesh_req_len < 8'd8
+      && 13'(mesh_req_addr[11:0]) + 13'(32 * (32'(mesh_req_len) + 1)) <= 13'd4096);
+
+  a_mesh_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) mesh_take |-> !tag_out_q[mesh_req_tag]);
+
+  a_mesh_resp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) mesh_resp_valid |-> tag_out_q[mesh_resp_tag]);
+
+  c_mesh_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) mesh_req_valid && !mesh_req_ready);
+
+  c_split :
+  cover property (@(posedge clk) disable iff (!rst_n) req_take && !rec.plan.part_last);
 
   c_pass_stall :
   cover property (@(posedge clk) disable iff (!rst_n) pass_valid && !pass_ready);

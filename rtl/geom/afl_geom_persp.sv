@@ -26,6 +26,7 @@ module afl_geom_persp
 
   typedef logic signed [PERSP_W-1:0] term_t;
   typedef logic signed [HalfCoordW-1:0] half_t;
+  typedef logic signed [PartW-1:0] part_t;
 
   // Stage 1: pixel centers in half pixels and the slot's matrix
   half_t xh_1;
@@ -49,10 +50,10 @@ module afl_geom_persp
   end
 
   // Stage 2: halves of m Xh and m Yh, the constant and lane steps
-  logic signed [Rows-1:0][PartW-1:0] x_hi_2;
-  logic signed [Rows-1:0][PartW-1:0] x_lo_2;
-  logic signed [Rows-1:0][PartW-1:0] y_hi_2;
-  logic signed [Rows-1:0][PartW-1:0] y_lo_2;
+  part_t [Rows-1:0] x_hi_2;
+  part_t [Rows-1:0] x_lo_2;
+  part_t [Rows-1:0] y_hi_2;
+  part_t [Rows-1:0] y_lo_2;
   term_t [Rows-1:0] constant_2;
   term_t [Rows-1:0] step_2;
   logic affine_2;

@@ -8,6 +8,33 @@ package afl_geom_pkg;
   localparam int unsigned PROJ_W = 33;
   localparam int unsigned PERSP_LATENCY = 20;
 
+  // Mesh: point indices, row slots of the point buffer, map and interpolation latencies
+  localparam int unsigned MESH_INDEX_W = COORD_W;
+  localparam int unsigned MESH_WEIGHT_W = 7;
+  localparam int unsigned MESH_SLOTS = 20;
+  localparam int unsigned MESH_SLOT_W = $clog2(MESH_SLOTS);
+  localparam int unsigned MESH_ROW_WORDS = 17;
+  localparam int unsigned MESH_MAP_LATENCY = 6;
+  localparam int unsigned MESH_LATENCY = 10;
+
+  localparam int unsigned MESH_BANK_ADDR_W = $clog2(MESH_SLOTS / 2 * (MESH_ROW_WORDS / 2 + 1));
+
+  typedef logic [MESH_INDEX_W-1:0] afl_mesh_index_t;
+
+  // Rows of one mesh pass in the point buffer
+  typedef struct packed {
+    logic [MESH_SLOT_W-1:0] base;        // slot of the first row
+    afl_mesh_index_t        first_row;
+    afl_mesh_index_t        first_word;  // first 32-byte word of every row
+  } afl_mesh_plan_t;
+
+  // Where one destination offset falls in the mesh along one axis
+  typedef struct packed {
+    afl_mesh_index_t          index;   // point column or row
+    logic [MESH_WEIGHT_W-1:0] weight;  // offset in the cell
+    logic [2:0]               space;   // log2 of the cell size
+  } afl_mesh_pos_t;
+
   // Walk of one pass, from the setup pipeline to the walker
   typedef struct packed {
     afl_pass_t          pass;

@@ -1,7 +1,9 @@
-// Source positions of every lane of a walked quad. Scale quads add the lane
+// Source positions of every lane of a walked quad. The first segment maps
+// the quad into the mesh, and a mesh quad may only leave it once its point
+// rows are in the buffer. In the second segment scale quads add the lane
 // offsets, perspective and affine quads go through afl_geom_persp and mesh
-// quads through afl_geom_mesh, and all leave after the same number of
-// clocks. The pipeline moves as one and stalls only on its output.
+// quads through afl_geom_mesh, and all take the same number of clocks. Each
+// segment moves as one and stalls only at its end.
 module afl_geom_warp
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -11,6 +13,13 @@ module afl_geom_warp
     input logic                   rst_n,
           afl_cfg_if.unit         cfg,
           afl_rd_client_if.client mesh_rd,
+
+    // The small build has no mesh
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      mesh_pass_valid,
+    output logic      mesh_pass_ready,
+    input  afl_pass_t mesh_pass,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic           item_valid,
     output logic           item_ready,
@@ -29,23 +38,25 @@ module afl_geom_warp
     afl_pos_t [PPC-1:0] pos_y;
   } scale_t;
 
-  logic [PERSP_LATENCY-1:0] valid_q;
-  logic enable;
+  // Segment A: the quad's place in the mesh
+  logic [MESH_MAP_LATENCY-1:0] valid_a_q;
+  logic enable_a;
+  logic enable_b;
+  logic open;
+  scale_t scale_in;
+  scale_t scale_a;
 
-  assign enable = !valid_q[PERSP_LATENCY-1] || lanes_ready;
-  assign item_ready = enable;
+
+  assign enable_a   = !valid_a_q[MESH_MAP_LATENCY-1] || (enable_b && open);
+  assign item_ready = enable_a;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q <= '0;
-    end else if (enable) begin
-      valid_q <= {valid_q[PERSP_LATENCY-2:0], item_valid};
+      valid_a_q <= '0;
+    end else if (enable_a) begin
+      valid_a_q <= {valid_a_q[MESH_MAP_LATENCY-2:0], item_valid};
     end
   end
-
-  // Scale positions
-  scale_t scale_in;
-  scale_t scale_out;
 
   always_comb begin
     scale_in.quad = item.quad;
@@ -57,12 +68,39 @@ module afl_geom_warp
 
   afl_geom_delay #(
       .T    (scale_t),
-      .DEPTH(PERSP_LATENCY)
-  ) u_scale_delay (
+      .DEPTH(MESH_MAP_LATENCY)
+  ) u_delay_a (
       .clk   (clk),
-      .enable(enable),
+      .enable(enable_a),
       .in    (scale_in),
-      .out   (scale_out)
+      .out   (scale_a)
+  );
+
+
+
+  // Segment B
+  logic [PERSP_LATENCY-1:0] valid_b_q;
+  scale_t scale_b;
+
+  assign enable_b = !valid_b_q[PERSP_LATENCY-1] || lanes_ready;
+
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_b_q <= '0;
+    end else if (enable_b) begin
+      valid_b_q <= {valid_b_q[PERSP_LATENCY-2:0], valid_a_q[MESH_MAP_LATENCY-1] && open};
+    end
+  end
+
+  afl_geom_delay #(
+      .T    (scale_t),
+      .DEPTH(PERSP_LATENCY)
+  ) u_delay_b (
+      .clk   (clk),
+      .enable(enable_b),
+      .in    (scale_a),
+      .out   (scale_b)
   );
 
   // Perspective and affine
@@ -73,38 +111,140 @@ module afl_geom_warp
   afl_geom_persp u_persp (
       .clk    (clk),
       .cfg    (cfg),
-      .enable (enable),
-      .x      (item.quad.x),
-      .y      (item.quad.y),
-      .slot   (item.quad.pass.slot),
+      .enable (enable_b),
+      .x      (scale_a.quad.x),
+      .y      (scale_a.quad.y),
+      .slot   (scale_a.quad.pass.slot),
       .pu     (persp_u),
       .pv     (persp_v),
       .invalid(persp_invalid)
   );
 
-  // Mesh reads
-  assign mesh_rd.req_valid = 1'b0;
-  assign mesh_rd.req_addr  = '0;
-  assign mesh_rd.req_len   = '0;
-  assign mesh_rd.req_tag   = '0;
+  // Mesh
+  logic signed [PPC-1:0][PROJ_W-1:0] mesh_u;
+  logic signed [PPC-1:0][PROJ_W-1:0] mesh_v;
+
+  if (HAS_MESH) begin : g_mesh
+    typedef struct packed {
+      logic signed [PPC-1:0][PROJ_W-1:0] u;
+      logic signed [PPC-1:0][PROJ_W-1:0] v;
+    } mesh_out_t;
+
+    logic signed [PPC-1:0][COORD_W:0] offset_x;
+    logic signed [0:0][COORD_W:0] offset_y;
+    afl_coord_t dst_left;
+    afl_coord_t dst_top;
+    afl_coord_t box_x0;
+    afl_coord_t box_x1;
+    afl_mesh_pos_t [0:0] row;
+    afl_mesh_pos_t [PPC-1:0] column_a;
+    logic mesh_a;
+    logic take;
+
+    assign mesh_a = !scale_a.quad.pass.background &&
+        cfg.cfg.slot[scale_a.quad.pass.slot].ctrl.geo_mode == GEO_MESH;
+    assign take = enable_b && valid_a_q[MESH_MAP_LATENCY-1] && open;
+    mesh_out_t mesh_out;
+    mesh_out_t mesh_late;
+
+    // Lanes outside the pass read the pass's edge points
+    assign dst_left = cfg.cfg.slot[item.quad.pass.slot].dst_rect.left;
+    assign dst_top  = cfg.cfg.slot[item.quad.pass.slot].dst_rect.top;
+    assign box_x0   = item.quad.pass.pass_box.x0;
+    assign box_x1   = item.quad.pass.pass_box.x1;
+
+    always_comb begin
+      for (int lane = 0; lane < PPC; lane++) begin
+        afl_coord_t x;
+        x = item.quad.x + COORD_W'(lane);
+        if (x < box_x0) begin
+          x = box_x0;
+        end else if (x >= box_x1) begin
+          x = box_x1 - 1'b1;
+        end
+        offset_x[lane] = $signed({1'b0, x}) - $signed({1'b0, dst_left});
+      end
+      offset_y[0] = $signed({1'b0, item.quad.y}) - $signed({1'b0, dst_top});
+    end
+
+    afl_geom_mesh_map #(
+        .COLUMNS(PPC),
+        .ROWS   (1)
+    ) u_map (
+        .clk     (clk),
+        .cfg     (cfg),
+        .enable  (enable_a),
+        .slot    (item.quad.pass.slot),
+        .offset_x(offset_x),
+        .offset_y(offset_y),
+        .column  (column_a),
+        .row     (row)
+    );
+
+
+
+    afl_geom_mesh u_mesh (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .cfg           (cfg),
+        .mesh_rd       (mesh_rd),
+        .pass_valid    (mesh_pass_valid),
+        .pass_ready    (mesh_pass_ready),
+        .pass          (mesh_pass),
+        .query_mesh    (valid_a_q[MESH_MAP_LATENCY-1] && mesh_a),
+        .query_pass_end(scale_a.quad.pass_end),
+        .query_row     (row[0]),
+        .query_column  (column_a),
+        .open          (open),
+        .take          (take),
+        .enable        (enable_b),
+        .pu            (mesh_out.u),
+        .pv            (mesh_out.v)
+    );
+
+    afl_geom_delay #(
+        .T    (mesh_out_t),
+        .DEPTH(PERSP_LATENCY - MESH_LATENCY)
+    ) u_mesh_delay (
+        .clk   (clk),
+        .enable(enable_b),
+        .in    (mesh_out),
+        .out   (mesh_late)
+    );
+
+    assign mesh_u = mesh_late.u;
+    assign mesh_v = mesh_late.v;
+  end else begin : g_no_mesh
+    assign open = 1'b1;
+    assign mesh_u = '0;
+    assign mesh_v = '0;
+    assign mesh_pass_ready = 1'b1;
+    assign mesh_rd.req_valid = 1'b0;
+    assign mesh_rd.req_addr = '0;
+    assign mesh_rd.req_len = '0;
+    assign mesh_rd.req_tag = '0;
+  end
 
   // Output
   afl_geo_mode_e mode;
 
-  assign mode = cfg.cfg.slot[scale_out.quad.pass.slot].ctrl.geo_mode;
-  assign lanes_valid = valid_q[PERSP_LATENCY-1];
+  assign mode = cfg.cfg.slot[scale_b.quad.pass.slot].ctrl.geo_mode;
+  assign lanes_valid = valid_b_q[PERSP_LATENCY-1];
 
   always_comb begin
-    lanes.quad = scale_out.quad;
+    lanes.quad = scale_b.quad;
     lanes.invalid = '0;
     for (int lane = 0; lane < PPC; lane++) begin
       if (mode == GEO_IPT) begin
-        lanes.pos_x[lane]   = afl_pos_t'(persp_u[lane]) - Half;
-        lanes.pos_y[lane]   = afl_pos_t'(persp_v[lane]) - Half;
+        lanes.pos_x[lane]   = afl_pos_t'($signed(persp_u[lane])) - Half;
+        lanes.pos_y[lane]   = afl_pos_t'($signed(persp_v[lane])) - Half;
         lanes.invalid[lane] = persp_invalid[lane];
+      end else if (HAS_MESH && mode == GEO_MESH) begin
+        lanes.pos_x[lane] = afl_pos_t'($signed(mesh_u[lane])) - Half;
+        lanes.pos_y[lane] = afl_pos_t'($signed(mesh_v[lane])) - Half;
       end else begin
-        lanes.pos_x[lane] = scale_out.pos_x[lane];
-        lanes.pos_y[lane] = scale_out.pos_y[lane];
+        lanes.pos_x[lane] = scale_b.pos_x[lane];
+        lanes.pos_y[lane] = scale_b.pos_y[lane];
       end
     end
   end

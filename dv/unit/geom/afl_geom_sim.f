@@ -12,6 +12,9 @@ rtl/geom/afl_geom_walk.sv
 rtl/geom/afl_geom_delay.sv
 rtl/geom/afl_geom_persp_lane.sv
 rtl/geom/afl_geom_persp.sv
+rtl/geom/afl_geom_mesh_map.sv
+rtl/geom/afl_geom_mesh_fetch.sv
+rtl/geom/afl_geom_mesh.sv
 rtl/geom/afl_geom_warp.sv
 rtl/geom/afl_geom_fp.sv
 rtl/geom/afl_geom_split.sv
