@@ -146,10 +146,16 @@ In ``afl_geom_warp`` the first segment maps every quad into the mesh (six
 stages), and a mesh quad may only leave it when both of its rows are ready.
 That gate is the only place the mesh can stall the walk. When a quad moves to
 a new point row, the row above is released, and the last quad of a pass
-releases the pass's last two rows, so the fetch runs as far ahead as 20 slots
-allow, into the next pass. At spacing 1 a point row lasts 16 clocks of walk,
+releases the pass's last rows, so the fetch runs as far ahead as 20 slots
+allow, into the next pass. Points of weight zero are never read: at spacing
+1 on an axis the extra column or row past the pass is left out, which saves
+a one-word burst per row and a row per pass. At spacing 1 a point row lasts 16 clocks of walk,
 so the buffer holds 18 rows (288 clocks) ahead of the walk; at spacing 2^s
 it holds 2^s times as much, up to the end of the pass and into the next one.
+At spacing 1 the reads are what limits the walk, because the mesh client has
+16 tags of at most eight words each in flight, and with 200 clocks of latency
+``tb_afl_geom_warp`` measures 2.32 pixels per clock there and 3.97 at
+spacings 4 and 16, where no pass waits on the mesh at its start.
 The interpolation reads the banks, picks each lane's four points and computes
 the bilinear sum exactly in seven stages with three small multiplies (33x8,
 33x8, 43x8) per lane and axis, then floors it to 2^-16.

@@ -386,11 +386,13 @@ spacings of the pixel's column region and row region. Then
 Pu = sat33(floor(Q 2^(2 - sx - ty))), and Pv likewise from the y values.
 
 Mesh reads use the ``arid`` range of the mesh. For each pass the block reads
-point rows j(top) to j(bottom) + 1 and point columns i(left) to
-i(right) + 1, where top, bottom, left and right are the first and last rows
-and columns of the pass's pixels in the slot's destination rectangle, rounded
-out to whole 32-byte words, in bursts of at most 256 bytes that never cross
-4 KB. ``MeshAddr`` must be a multiple of 32 and ``SparseWarpMapSfcPad`` a
+point rows j(top) to j(bottom) and point columns i(left) to i(right), where
+top, bottom, left and right are the first and last rows and columns of the
+pass's pixels in the slot's destination rectangle. It also reads row
+j(bottom) + 1 when the spacing of the region holding the bottom row is above
+1, and column i(right) + 1 likewise, because a point of weight zero is never
+needed. Each row is rounded out to whole 32-byte words and read in bursts of
+at most 256 bytes that never cross 4 KB. ``MeshAddr`` must be a multiple of 32 and ``SparseWarpMapSfcPad`` a
 multiple of 4 (ALIGNMENT otherwise). ``SparseWarpMapSfcPad`` must be at least
 N, and with ``NonFixedPatchEn`` 1 the regions must add up to the destination
 rectangle (MESH_CONFIG otherwise). Reads therefore stay inside the mesh's
@@ -1180,3 +1182,22 @@ The large build sustains four pixels per clock per pass: for four
 overlapping ARGB8 layers at 1:1 on a 512x256 frame, with 200 cycles of read
 latency and read data withheld a quarter of the time, the target is at least
 3.5 pixel-layers per clock.
+
+A warp quad whose pixels' tap blocks fit one footprint (see "Warp
+footprints") takes one clock, so perspective, affine and mesh passes run at
+PPC pixels per clock, and a quad split into n footprints takes n clocks. The
+mesh reads add to the source reads. With 200 clocks of read latency and the
+bus to itself, a mesh slot filling a 512x256 destination in 64x32 passes
+measures:
+
+======= ================ =====================================
+spacing pixels per clock passes that wait on the mesh at start
+======= ================ =====================================
+1       2.32             all
+4       3.97             none
+16      3.97             none
+======= ================ =====================================
+
+At spacing 1 the mesh is 8 bytes per pixel. The mesh reads are limited to
+16 bursts of at most 256 bytes in flight, about 20 bytes per clock at that
+latency, so the walk waits on the mesh throughout such a pass.

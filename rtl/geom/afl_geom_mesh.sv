@@ -90,7 +90,9 @@ module afl_geom_mesh
   assign advance = !fresh_q && offset != offset_q;
   assign upper = fresh_q ? plan.base : advance ? next_slot(current_q) : current_q;
   assign lower = next_slot(upper);
-  assign open = !query_mesh || (plan_valid && slot_ready[upper] && slot_ready[lower]);
+  // A row at weight zero needs no lower row, which spacing 1 never reads
+  assign open = !query_mesh ||
+      (plan_valid && slot_ready[upper] && (slot_ready[lower] || query_row.weight == '0));
   assign take_mesh = take && query_mesh;
   assign plan_ready = take_mesh && query_pass_end;
 
@@ -116,7 +118,7 @@ module afl_geom_mesh
     end
     if (take_mesh && query_pass_end) begin
       slot_release[upper] = 1'b1;
-      slot_release[lower] = 1'b1;
+      slot_release[lower] = query_row.space != '0;
     end
   end
 
@@ -224,11 +226,14 @@ module afl_geom_mesh
       for (int lane = 0; lane < PPC; lane++) begin
         for (int axis = 0; axis < 2; axis++) begin
           int unsigned left;
-          left = 2 * int'(step_2.lane[lane].column) + axis;
+          int unsigned right;
+          left  = 2 * int'(step_2.lane[lane].column) + axis;
+          // Points at weight zero may not have been read, so the near ones stand in
+          right = step_2.lane[lane].weight == '0 ? left : left + 2;
           corners_3[lane][axis].p00 <= rows_2[0][PointW*left+:PointW];
-          corners_3[lane][axis].p10 <= rows_2[0][PointW*(left+2)+:PointW];
-          corners_3[lane][axis].p01 <= rows_2[1][PointW*left+:PointW];
-          corners_3[lane][axis].p11 <= rows_2[1][PointW*(left+2)+:PointW];
+          corners_3[lane][axis].p10 <= rows_2[0][PointW*right+:PointW];
+          corners_3[lane][axis].p01 <= rows_2[step_2.weight!='0][PointW*left+:PointW];
+          corners_3[lane][axis].p11 <= rows_2[step_2.weight!='0][PointW*right+:PointW];
         end
       end
     end

@@ -170,9 +170,12 @@ module afl_geom_mesh_fetch
       slot_q <= queued.slot;
     end
     if (plan_stage_q[MESH_MAP_LATENCY-1]) begin
-      rows_q <= RowsW'(map_row[1].index) - RowsW'(map_row[0].index) + RowsW'(2);
+      // The next row or column has weight zero at spacing 1 and is not read
+      rows_q <= RowsW'(map_row[1].index) - RowsW'(map_row[0].index) + RowsW'(1) +
+          RowsW'(map_row[1].space != '0);
       first_word_q <= map_column[0].index >> 2;
-      words_q <= word_t'(((map_column[1].index + 1'b1) >> 2) - (map_column[0].index >> 2) + 1'b1);
+      words_q <= word_t'(((map_column[1].index + afl_mesh_index_t'(map_column[1].space != '0)) >> 2)
+          - (map_column[0].index >> 2) + 1'b1);
       row_offset_q <= 32'(map_row[0].index) * 32'(cfg.cfg.slot[slot_q].ldc.map_pitch);
       plan_in.first_row <= map_row[0].index;
     end
