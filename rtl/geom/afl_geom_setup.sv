@@ -131,7 +131,7 @@ module afl_geom_setup
     end
   end
 
-  // Stage 2: partial products, base positions and increments
+  // Stage 2: partial products and increments
   afl_pass_t pass_2;
   afl_coord_t qx_first_2;
   afl_coord_t qx_last_2;
@@ -140,8 +140,10 @@ module afl_geom_setup
   logic signed [ProdHiW-1:0] prod_x_hi_2;
   logic signed [ProdLoW-1:0] prod_y_lo_2;
   logic signed [ProdHiW-1:0] prod_y_hi_2;
-  afl_pos_t base_x_2;
-  afl_pos_t base_y_2;
+  logic [31:0] src_left_2;
+  logic [31:0] src_top_2;
+  afl_pos_t half_x_2;
+  afl_pos_t half_y_2;
   afl_pos_t quad_dx_2;
   afl_pos_t quad_dy_2;
   afl_pos_t row_dx_2;
@@ -159,8 +161,11 @@ module afl_geom_setup
       prod_x_hi_2 <= ProdHiW'(offset_x_1) * ProdHiW'($signed({1'b0, step_x_1[StepW-1:StepLoW]}));
       prod_y_lo_2 <= ProdLoW'(offset_y_1) * ProdLoW'($signed({1'b0, step_y_1[StepLoW-1:0]}));
       prod_y_hi_2 <= ProdHiW'(offset_y_1) * ProdHiW'($signed({1'b0, step_y_1[StepW-1:StepLoW]}));
-      base_x_2 <= afl_pos_t'(src_left_1) + half_x_1;
-      base_y_2 <= afl_pos_t'(src_top_1) + half_y_1;
+      // The base add waits a stage, which the product halves leave no room for
+      src_left_2 <= src_left_1;
+      src_top_2 <= src_top_1;
+      half_x_2 <= half_x_1;
+      half_y_2 <= half_y_1;
       quad_dx_2 <= transpose_1 ? '0 : inc_x_1 <<< PPC_W;
       quad_dy_2 <= transpose_1 ? inc_y_1 <<< PPC_W : '0;
       row_dx_2 <= transpose_1 ? inc_x_1 : '0;
@@ -183,7 +188,7 @@ module afl_geom_setup
     end
   end
 
-  // Stage 3: products
+  // Stage 3: products and base positions
   afl_pass_t pass_3;
   afl_coord_t qx_first_3;
   afl_coord_t qx_last_3;
@@ -205,8 +210,8 @@ module afl_geom_setup
       qx_first_3 <= qx_first_2;
       qx_last_3 <= qx_last_2;
       y_last_3 <= y_last_2;
-      base_x_3 <= base_x_2;
-      base_y_3 <= base_y_2;
+      base_x_3 <= afl_pos_t'(src_left_2) + half_x_2;
+      base_y_3 <= afl_pos_t'(src_top_2) + half_y_2;
       prod_x_3 <= afl_pos_t'(prod_x_lo_2) + (afl_pos_t'(prod_x_hi_2) <<< StepLoW);
       prod_y_3 <= afl_pos_t'(prod_y_lo_2) + (afl_pos_t'(prod_y_hi_2) <<< StepLoW);
       quad_dx_3 <= quad_dx_2;
