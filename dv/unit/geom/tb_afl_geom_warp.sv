@@ -146,7 +146,7 @@ module tb_afl_geom_warp;
     if (reads.size() > 0 && reads[0].due <= cycle) begin
       longint addr;
       addr = reads[0].addr + 32 * beat;
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < AXI_DW / 64; k++) begin
         longint index;
         index = (addr - MeshBase) / 8 + k;
         mesh.resp_data[64*k+:64] = point(int'(index % mesh_pitch), int'(index / mesh_pitch));
@@ -549,7 +549,7 @@ module tb_afl_geom_warp;
     s = base_slot(GEO_MESH);
     s.dst_rect = '{left: 16'd0, top: 16'd0, right: 16'd512, bottom: 16'd256};
     set_mesh(s, -0.1, 0.0, columns, spaces, rows, spaces);
-        load(s, 1'b1);
+    load(s, 1'b1);
     first_waits = 0;
     first_wait_passes = 0;
     started_q = 1'b0;
@@ -581,6 +581,7 @@ module tb_afl_geom_warp;
   bit waiting_q;
   bit started_q;
 
+`ifndef AFL_BUILD_SMALL
   always @(posedge clk) begin
     if (rst_n && mesh_mode && u_dut.u_warp.g_mesh.u_mesh.fresh_q && started_q
         && u_dut.u_warp.g_mesh.u_mesh.query_mesh && !u_dut.u_warp.g_mesh.u_mesh.open) begin
@@ -592,6 +593,7 @@ module tb_afl_geom_warp;
     end
     if (rst_n && u_dut.u_warp.g_mesh.u_mesh.take_mesh) started_q <= 1'b1;
   end
+`endif
 
   initial begin
     real h[3][3];
@@ -656,6 +658,7 @@ module tb_afl_geom_warp;
     load(s, 1'b0);
     run_rows("affine", "small correction");
 
+`ifndef AFL_BUILD_SMALL
     // Mesh
     begin
       int sp1[] = '{0};
@@ -684,15 +687,19 @@ module tb_afl_geom_warp;
       run_rows("mesh", "barrel, 4x4 regions");
     end
 
+`endif
+
     foreach (mode_checked[mode]) begin
       $display("PERF geom_%s_within_1_64_pct %0.3f", mode,
                100.0 * real'(mode_within[mode]) / real'(mode_checked[mode]));
     end
 
+`ifndef AFL_BUILD_SMALL
     // Mesh lead at 200 clocks of read latency
     run_rate(0);
     run_rate(2);
     run_rate(4);
+`endif
 
     if (errors != 0) begin
       $fatal(1, "tb_afl_geom_warp: %0d errors", errors);
