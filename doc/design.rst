@@ -223,9 +223,19 @@ reprojections, a 5-degree rotation and a keystone for perspective, a 30-degree
 rotation with scaling and a small correction for affine, and barrel and
 pincushion meshes at spacings 1, 8, 32 and 128 and with 4x4 regions of mixed
 spacings. A matrix whose W reaches zero inside the frame checks invalid and
-saturated positions bit for bit and is left out of the figures. The run
-prints one ``PERF`` line per mode and the mesh rates at 200 clocks of read
-latency.
+saturated positions bit for bit and is left out of the figures. The
+testbench also checks every request's tap blocks and phases against the
+positions, and one affine case (40 degrees at 2.5:1) makes most quads split.
+The run prints one ``PERF`` line per mode and the mesh rates at 200 clocks
+of read latency. In the large build (``make test TESTS=tb_afl_geom_warp``):
+
+=========== ====================== ================ ===================
+mode        pixels within 1/64     worst error      requests per quad
+=========== ====================== ================ ===================
+perspective 100.000 %              0.0046 pixel     1.000 to 1.041
+affine      100.000 %              0.000015 pixel   1.000 to 1.960
+mesh        100.000 %              0.000015 pixel   1.000
+=========== ====================== ================ ===================
 
 Surface cache
 -------------

@@ -355,6 +355,65 @@ module tb_afl_geom_warp;
     end
   end
 
+  // Requests: every lane's 4x4 block and phases where "Warp footprints" puts them
+  longint requests;
+  longint quads;
+
+  always @(posedge clk) begin
+    if (rst_n && req_s.valid && req_s.ready) begin
+      afl_src_rec_t rec;
+      afl_quad_t quad;
+      rec  = afl_src_rec_t'(req_s.data.rec);
+      quad = dest_unpack(rec.dest);
+      requests++;
+      if (rec.plan.part_last) quads++;
+      for (int lane = 0; lane < PPC; lane++) begin
+        if (rec.plan.part_lanes[lane]) begin
+          longint pu;
+          longint pv;
+          real ru;
+          real rv;
+          bit valid;
+          longint tap[2];
+          longint phase[2];
+          int x;
+          x = int'(quad.x) + lane;
+          if (mesh_mode) begin
+            spec_mesh(slot_cfg, x, int'(quad.y), pu, pv, ru, rv);
+          end else begin
+            spec_persp(slot_cfg, x, int'(quad.y), pu, pv, valid);
+          end
+          for (int axis = 0; axis < 2; axis++) begin
+            longint r;
+            longint low;
+            longint high;
+            r = (axis == 0 ? pu : pv) - 32768 + 1024;
+            low = axis == 0 ? longint'(slot_cfg.src_rect.left[31:16]) :
+                longint'(slot_cfg.src_rect.top[31:16]);
+            high = axis == 0 ? (longint'(slot_cfg.src_rect.right) + 65535) >> 16 :
+                (longint'(slot_cfg.src_rect.bottom) + 65535) >> 16;
+            tap[axis] = (r >>> 16) - 1;
+            tap[axis] = tap[axis] < low - 3 ? low - 3 : (tap[axis] > high - 1 ? high - 1 : tap[axis]);
+            phase[axis] = (r >> 11) & 31;
+          end
+          if (longint'(req_s.data.x) + longint'(rec.plan.col[lane]) != tap[0]
+              || longint'(req_s.data.y) + longint'(rec.plan.row[lane]) != tap[1]
+              || longint'(rec.plan.phase_x[lane]) != phase[0]
+              || longint'(rec.plan.phase_y[lane]) != phase[1] || !rec.plan.warp) begin
+            errors++;
+            if (errors < 10) begin
+              $error(
+                  "request for (%0d, %0d) lane %0d: taps %0d %0d phases %0d %0d, want %0d %0d %0d %0d",
+                  x, quad.y, lane, longint'(req_s.data.x) + longint'(rec.plan.col[lane]),
+                  longint'(req_s.data.y) + longint'(rec.plan.row[lane]), rec.plan.phase_x[lane],
+                  rec.plan.phase_y[lane], tap[0], tap[1], phase[0], phase[1]);
+            end
+          end
+        end
+      end
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Jobs
   // -------------------------------------------------------------------------
@@ -482,6 +541,8 @@ module tb_afl_geom_warp;
     inside_target = 0;
     invalid_lanes = 0;
     far_lanes = 0;
+    requests = 0;
+    quads = 0;
     worst = 0.0;
   endtask
 
@@ -519,8 +580,10 @@ module tb_afl_geom_warp;
     while (reads.size() != 0 || u_dut.lanes_valid || u_dut.req_valid) @(posedge clk);
     repeat (100) @(posedge clk);
     percent = checked == 0 ? 0.0 : 100.0 * real'(inside_target) / real'(checked);
-    $display("%s %s: %0d pixels, %0.3f%% within 1/64, worst %0.6f, %0d invalid, %0d far out", mode,
-             name, checked, percent, worst, invalid_lanes, far_lanes);
+    $display(
+        "%s %s: %0d pixels, %0.3f%% within 1/64, worst %0.6f, %0d invalid, %0d far out, %0.3f requests per quad",
+        mode, name, checked, percent, worst, invalid_lanes, far_lanes,
+        real'(requests) / real'(quads));
     if (measure) begin
       if (percent < 99.9) begin
         errors++;
@@ -657,6 +720,11 @@ module tb_afl_geom_warp;
     set_matrix(s, h);
     load(s, 1'b0);
     run_rows("affine", "small correction");
+    // Strong minification with rotation: most quads need several footprints
+    rotation(h, 40.0 * 3.14159265358979 / 180.0, 2.5);
+    set_matrix(s, h);
+    load(s, 1'b0);
+    run_rows("affine", "rotation 40 degrees at 2.5:1");
 
 `ifndef AFL_BUILD_SMALL
     // Mesh
