@@ -1351,17 +1351,6 @@ Performance
 The large build sustains four pixels per clock per pass: for four
 overlapping ARGB8 layers at 1:1 on a 512x256 frame, with 200 cycles of read
 latency and read data withheld a quarter of the time, the target is at least
-spacing pixels per clock passes that wait on the mesh at start
-======= ================ =====================================
-1       2.32             all
-4       3.97             none
-16      3.97             none
-======= ================ =====================================
-
-At spacing 1 the mesh is 8 bytes per pixel. The mesh reads are limited to
-16 bursts of at most 256 bytes in flight, about 20 bytes per clock at that
-latency, so the walk waits on the mesh throughout such a pass.
-=======
 3.5 pixel-layers per clock. The same target holds for four overlapping 8-bit
 4:2:0 layers at 1:1 or upscale.
 
@@ -1372,4 +1361,14 @@ mesh reads add to the source reads. With 200 clocks of read latency and the
 bus to itself, a mesh slot filling a 512x256 destination in 64x32 passes
 measures:
 
-======= ================ ==============================
+======= ================ =====================================
+spacing pixels per clock passes that wait on the mesh at start
+======= ================ =====================================
+1       2.32             all
+4       3.97             none
+16      3.97             none
+======= ================ =====================================
+
+At spacing 1 the mesh is 8 bytes per pixel. The mesh reads are limited to
+16 bursts of at most 256 bytes in flight, about 20 bytes per clock at that
+latency, so the walk waits on the mesh throughout such a pass.
