@@ -388,18 +388,19 @@ Pu = sat33(floor(Q 2^(2 - sx - ty))), and Pv likewise from the y values.
 Mesh reads use the ``arid`` range of the mesh. For each pass the block reads
 point rows j(top) to j(bottom) and point columns i(left) to i(right), where
 top, bottom, left and right are the first and last rows and columns of the
-pass's pixels in the slot's destination rectangle. It also reads row
-j(bottom) + 1 when the spacing of the region holding the bottom row is above
-1, and column i(right) + 1 likewise, because a point of weight zero is never
-needed. Each row is rounded out to whole 32-byte words and read in bursts of
-at most 256 bytes that never cross 4 KB. ``MeshAddr`` must be a multiple of 32 and ``SparseWarpMapSfcPad`` a
-multiple of 4 (ALIGNMENT otherwise). ``SparseWarpMapSfcPad`` must be at least
-N, and with ``NonFixedPatchEn`` 1 the regions must add up to the destination
-rectangle (MESH_CONFIG otherwise). Reads therefore stay inside the mesh's
-point rows of ``SparseWarpMapSfcPad`` points each. ``SparseWarpMapWidth`` and
-``SparseWarpMapHeight`` are not used. An error response on a mesh read ends
-the job with READ_BUS. The mesh of a pass is read while earlier passes run,
-so a mesh surface that changes during the job gives undefined results.
+pass's pixels in the slot's destination rectangle. It also reads row j(bottom)
++ 1 when the spacing of the region holding the bottom row is above 1, and
+column i(right) + 1 likewise, because a point of weight zero is never needed.
+Each row is rounded out to whole 32-byte words and read in bursts of at most
+256 bytes that never cross 4 KB. ``MeshAddr`` must be a multiple of 32 and
+``SparseWarpMapSfcPad`` a multiple of 4 (ALIGNMENT otherwise).
+``SparseWarpMapSfcPad`` must be at least N, and with ``NonFixedPatchEn`` 1 the
+regions must add up to the destination rectangle (MESH_CONFIG otherwise).
+Reads therefore stay inside the mesh's point rows of ``SparseWarpMapSfcPad``
+points each. ``SparseWarpMapWidth`` and ``SparseWarpMapHeight`` are not used.
+An error response on a mesh read ends the job with READ_BUS. The mesh of a
+pass is read while earlier passes run, so a mesh surface that changes during
+the job gives undefined results.
 
 Tables
 ------
