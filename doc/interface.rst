@@ -388,8 +388,8 @@ Pu = sat33(floor(Q 2^(2 - sx - ty))), and Pv likewise from the y values.
 Mesh reads use the ``arid`` range of the mesh. For each pass the block reads
 point rows j(top) to j(bottom) and point columns i(left) to i(right), where
 top, bottom, left and right are the first and last rows and columns of the
-pass's pixels in the slot's destination rectangle. It also reads row j(bottom)
-+ 1 when the spacing of the region holding the bottom row is above 1, and
+pass's pixels in the slot's destination rectangle. It also reads row
+j(bottom) + 1 when the spacing of the region holding the bottom row is above 1, and
 column i(right) + 1 likewise, because a point of weight zero is never needed.
 Each row is rounded out to whole 32-byte words and read in bursts of at most
 256 bytes that never cross 4 KB. ``MeshAddr`` must be a multiple of 32 and
