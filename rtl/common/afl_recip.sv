@@ -53,11 +53,31 @@ module afl_recip #(
   exp_t lead_1;
   logic [WIDTH-1:0] value_2;
 
+  // Leading one in two levels: within each byte, then the highest busy byte
+  localparam int unsigned Groups = (WIDTH + 7) / 8;
+
+  logic [Groups*8-1:0] padded_1;
+  logic [Groups-1:0] busy_1;
+  logic [Groups-1:0][2:0] inner_1;
+
+  assign padded_1 = (Groups * 8)'(value_1);
+
   always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      logic [7:0] byte_bits;
+      byte_bits = padded_1[8*group+:8];
+      busy_1[group] = byte_bits != '0;
+      inner_1[group] = '0;
+      for (int k = 0; k < 8; k++) begin
+        if (byte_bits[k]) begin
+          inner_1[group] = 3'(k);
+        end
+      end
+    end
     lead_1 = '0;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-      if (value_1[bit_index]) begin
-        lead_1 = exp_t'(bit_index);
+    for (int group = 0; group < Groups; group++) begin
+      if (busy_1[group]) begin
+        lead_1 = exp_t'({group[ExpW-4:0], inner_1[group]});
       end
     end
   end
