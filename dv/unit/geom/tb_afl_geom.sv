@@ -455,6 +455,57 @@ module tb_afl_geom;
     cycle++;
   end
 
+  task automatic run_downscale(input string name, input logic [31:0] step,
+                               input afl_filter_len_e length);
+    afl_desc_t desc;
+    afl_slot_cfg_t s;
+    int start_items;
+    int start_cycle;
+    int quads;
+    desc = afl_desc_t'(0);
+    s = '0;
+    s.ctrl.enable = 1'b1;
+    s.ctrl.geo_mode = GEO_SCALE;
+    s.dst_rect = '{left: 16'd0, top: 16'd0, right: 16'd256, bottom: 16'd128};
+    s.src_rect = '{left: 32'd0, top: 32'd0, right: 32'd256 * step, bottom: 32'd128 * step};
+    s.step_x = step;
+    s.step_y = step;
+    s.sclr.length_x = length;
+    s.sclr.length_y = length;
+    desc.slot[0] = s;
+    cfg.cfg = desc;
+    start_items = items;
+    start_cycle = cycle;
+    quads = 0;
+    @(negedge clk);
+    for (int ty = 0; ty < 128; ty += TILE_H) begin
+      for (int tx = 0; tx < 256; tx += TILE_W) begin
+        afl_pass_t pass;
+        pass = '0;
+        pass.tile_x = 16'(tx);
+        pass.tile_y = 16'(ty);
+        pass.tile_box = '{x0: 16'(tx), y0: 16'(ty), x1: 16'(tx + TILE_W), y1: 16'(ty + TILE_H)};
+        pass.pass_box = pass.tile_box;
+        pass.first = 1'b1;
+        pass.last = 1'b1;
+        model_pass(pass);
+        quads += TILE_W / PPC * TILE_H;
+        pass_s.valid = 1'b1;
+        pass_s.data  = pass;
+        @(posedge clk);
+        while (!pass_s.ready) @(posedge clk);
+        @(negedge clk);
+      end
+    end
+    pass_s.valid = 1'b0;
+    while (expected.size() != 0) @(posedge clk);
+    $display("scale %s: %0.3f requests per quad, %0.3f pixels per clock", name,
+             real'(items - start_items) / real'(quads),
+             real'(quads * PPC) / real'(cycle - start_cycle));
+    $display("PERF geom_scale_%s_pixels_per_clock %0.3f", name,
+             real'(quads * PPC) / real'(cycle - start_cycle));
+  endtask
+
   // Watchdog
   initial begin
     repeat (TimeoutCycles) @(posedge clk);
@@ -502,6 +553,14 @@ module tb_afl_geom;
         $error("%0d outputs took %0d cycles at full rate", outputs, cycles);
       end
     end
+
+    // Request rates of downscales, one slot over a 256x128 destination
+    in_rate  = 100;
+    out_rate = 100;
+    run_downscale("2to1_5tap", 32'h2_0000, FILTER_5TAP);
+    run_downscale("4to1_5tap", 32'h4_0000, FILTER_5TAP);
+    run_downscale("2to1_2tap", 32'h2_0000, FILTER_2TAP);
+    run_downscale("4to1_1tap", 32'h4_0000, FILTER_1TAP);
 
     if (errors != 0) begin
       $fatal(1, "tb_afl_geom: %0d errors", errors);
