@@ -1,7 +1,8 @@
 // Geometry engine. Each pass from the tile scheduler is set up once (walk
 // bounds, first source position, increments), then walked quad by quad in
-// raster order, and every quad becomes one footprint request whose record
-// tells the resampler where its taps are and how to rebuild the quad.
+// raster order. Every quad gets a source position per lane, from the scale
+// steps, the perspective matrix or the mesh, and becomes one or more
+// footprint requests whose record tells the resampler where its taps are.
 module afl_geom
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -25,6 +26,13 @@ module afl_geom
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic mesh_req_valid;
+  logic mesh_req_ready;
+  logic [ADDR_W-1:0] mesh_req_addr;
+  logic [7:0] mesh_req_len;
+  logic [RD_TAG_W-1:0] mesh_req_tag;
+  logic mesh_resp_valid;
+  logic [RD_TAG_W-1:0] mesh_resp_tag;
+  logic mesh_resp_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign pass_in_valid = pass_in.valid;
@@ -34,6 +42,13 @@ module afl_geom
   assign fp_req_out.data = fp_req_data;
   assign fp_req_ready = fp_req_out.ready;
   assign mesh_req_valid = mesh_rd.req_valid;
+  assign mesh_req_ready = mesh_rd.req_ready;
+  assign mesh_req_addr = mesh_rd.req_addr;
+  assign mesh_req_len = mesh_rd.req_len;
+  assign mesh_req_tag = mesh_rd.req_tag;
+  assign mesh_resp_valid = mesh_rd.resp_valid;
+  assign mesh_resp_tag = mesh_rd.resp_tag;
+  assign mesh_resp_last = mesh_rd.resp_last;
 
   // Pass input
   logic pass_valid;
@@ -53,6 +68,15 @@ module afl_geom
       .out_data (pass)
   );
 
+  // A mesh pass also goes to the mesh reads, which plan its rows at once
+  logic mesh_pass;
+  logic mesh_pass_ready;
+  logic setup_ready;
+
+  assign mesh_pass = HAS_MESH && !pass.background &&
+      cfg.cfg.slot[pass.slot].ctrl.geo_mode == GEO_MESH;
+  assign pass_ready = setup_ready && (mesh_pass_ready || !mesh_pass);
+
   // Setup
   logic ctx_valid;
   logic ctx_ready;
@@ -62,8 +86,8 @@ module afl_geom
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
-      .pass_valid(pass_valid),
-      .pass_ready(pass_ready),
+      .pass_valid(pass_valid && (mesh_pass_ready || !mesh_pass)),
+      .pass_ready(setup_ready),
       .pass      (pass),
       .ctx_valid (ctx_valid),
       .ctx_ready (ctx_ready),
@@ -86,30 +110,55 @@ module afl_geom
       .item      (item)
   );
 
-  // Warp positions
-  afl_pos_t [PPC-1:0] warp_pos_x;
-  afl_pos_t [PPC-1:0] warp_pos_y;
+  // Lane positions
+  logic lanes_valid;
+  logic lanes_ready;
+  afl_geom_lanes_t lanes;
 
   afl_geom_warp u_warp (
-      .mesh_rd(mesh_rd),
-      .pos_x  (warp_pos_x),
-      .pos_y  (warp_pos_y)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .mesh_rd        (mesh_rd),
+      .mesh_pass_valid(pass_valid && mesh_pass && setup_ready),
+      .mesh_pass_ready(mesh_pass_ready),
+      .mesh_pass      (pass),
+      .item_valid     (item_valid),
+      .item_ready     (item_ready),
+      .item           (item),
+      .lanes_valid    (lanes_valid),
+      .lanes_ready    (lanes_ready),
+      .lanes          (lanes)
   );
 
-  // Footprints
+  // Taps
+  logic taps_valid;
+  logic taps_ready;
+  afl_geom_taps_t taps;
+
+  afl_geom_fp u_fp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .lanes_valid(lanes_valid),
+      .lanes_ready(lanes_ready),
+      .lanes      (lanes),
+      .taps_valid (taps_valid),
+      .taps_ready (taps_ready),
+      .taps       (taps)
+  );
+
+  // Footprint requests
   logic req_valid;
   logic req_ready;
   afl_fp_req_t req;
 
-  afl_geom_fp u_fp (
+  afl_geom_split u_split (
       .clk       (clk),
       .rst_n     (rst_n),
-      .cfg       (cfg),
-      .item_valid(item_valid),
-      .item_ready(item_ready),
-      .item      (item),
-      .warp_pos_x(warp_pos_x),
-      .warp_pos_y(warp_pos_y),
+      .taps_valid(taps_valid),
+      .taps_ready(taps_ready),
+      .taps      (taps),
       .req_valid (req_valid),
       .req_ready (req_ready),
       .req       (req)
