@@ -148,8 +148,9 @@
 #define AFL_ERR_ALPHA_FILL 0x1Cu /* DESTINATION alpha fill on a format without whole alpha bytes */
 #define AFL_ERR_TNR_CONFIG 0x1Du /* TNR with a target other than the image, sub-frames, or output flip or transpose */
 #define AFL_ERR_CLEAR_RECT 0x1Eu /* clear rectangle out of order */
-#define AFL_ERR_FP16_FILTER 0x1Fu /* FP16 source with a filter other than 1-tap, or with a YUV stage */
+#define AFL_ERR_FP16_FILTER 0x1Fu /* FP16 source with the YUV matrix or the EOTF */
 #define AFL_ERR_ALIGNMENT 0x20u /* plane base or pitch not a multiple of 32 bytes, or pitch too small */
+#define AFL_ERR_FILTER_TAPS 0x21u /* filter mode or filter length not allowed with the geometry mode */
 
 #define AFL_DESC_SIZE 0x1600u
 #define AFL_DESC_SLOT_BASE 0x0400u
@@ -562,6 +563,9 @@
 #define AFL_DESC_TNR_BILATERALRANGELUMATABLE 0x0280u /* 64 bytes, U8 x 64 */
 #define AFL_DESC_TNR_BILATERALRANGECHROMATABLE 0x02C0u /* 64 bytes, U8 x 64 */
 /* filter section at 0x300 */
+#define AFL_DESC_FILTER_FILTEROVERRIDE 0x0300u
+#define AFL_DESC_FILTER_FILTEROVERRIDE_SHIFT 0u
+#define AFL_DESC_FILTER_FILTEROVERRIDE_MASK 0x1u
 #define AFL_DESC_FILTER_LOG2COEFFSUM 0x0304u
 #define AFL_DESC_FILTER_LOG2COEFFSUM_SHIFT 0u
 #define AFL_DESC_FILTER_LOG2COEFFSUM_MASK 0xFu

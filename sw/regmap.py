@@ -95,8 +95,9 @@ ERROR_CODES = [
     (0x1C, "ALPHA_FILL", "DESTINATION alpha fill on a format without whole alpha bytes"),
     (0x1D, "TNR_CONFIG", "TNR with a target other than the image, sub-frames, or output flip or transpose"),
     (0x1E, "CLEAR_RECT", "clear rectangle out of order"),
-    (0x1F, "FP16_FILTER", "FP16 source with a filter other than 1-tap, or with a YUV stage"),
+    (0x1F, "FP16_FILTER", "FP16 source with the YUV matrix or the EOTF"),
     (0x20, "ALIGNMENT", "plane base or pitch not a multiple of 32 bytes, or pitch too small"),
+    (0x21, "FILTER_TAPS", "filter mode or filter length not allowed with the geometry mode"),
 ]
 
 # ---------------------------------------------------------------------------
@@ -212,6 +213,7 @@ TNR = ("tnr", 0x180, 0x180, [
 ])
 
 FILTER = ("filter", 0x300, 0x100, [
+    (0x00, [("FilterOverride", 0, 1, "override", "scaler tables instead of the defaults")]),
     (0x04, [("Log2CoeffSum", 0, 4, "conv.log2_coeff_sum", ""),
             ("FilterAdjustFactor", 4, 9, "conv.adjust_factor", "U1.8")]),
     (0x08, [("EdgeEnhanceEn", 0, 3, "conv.edge_enhance_en", "per component"),

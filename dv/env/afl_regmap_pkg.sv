@@ -148,6 +148,7 @@ package afl_regmap_pkg;
   localparam int unsigned ERR_CLEAR_RECT = 'h1e;
   localparam int unsigned ERR_FP16_FILTER = 'h1f;
   localparam int unsigned ERR_ALIGNMENT = 'h20;
+  localparam int unsigned ERR_FILTER_TAPS = 'h21;
   localparam int unsigned DESC_SIZE = 'h1600;
   localparam int unsigned DESC_SLOT_BASE = 'h400;
   localparam int unsigned DESC_SLOT_SIZE = 'h240;
@@ -555,6 +556,9 @@ package afl_regmap_pkg;
   localparam int unsigned D_TNR_APRONPITCH_WIDTH = 32;
   localparam int unsigned D_TNR_BILATERALRANGELUMATABLE = 'h280;  // 64 bytes
   localparam int unsigned D_TNR_BILATERALRANGECHROMATABLE = 'h2c0;  // 64 bytes
+  localparam int unsigned D_FILTER_FILTEROVERRIDE = 'h300;
+  localparam int unsigned D_FILTER_FILTEROVERRIDE_LSB = 0;
+  localparam int unsigned D_FILTER_FILTEROVERRIDE_WIDTH = 1;
   localparam int unsigned D_FILTER_LOG2COEFFSUM = 'h304;
   localparam int unsigned D_FILTER_LOG2COEFFSUM_LSB = 0;
   localparam int unsigned D_FILTER_LOG2COEFFSUM_WIDTH = 4;

@@ -247,7 +247,8 @@ package afl_pkg;
     ERR_TNR_CONFIG    = 8'h1D,
     ERR_CLEAR_RECT    = 8'h1E,
     ERR_FP16_FILTER   = 8'h1F,
-    ERR_ALIGNMENT     = 8'h20
+    ERR_ALIGNMENT     = 8'h20,
+    ERR_FILTER_TAPS   = 8'h21
   } afl_err_code_e;
 
   // FP16 warning stages, bit index of WARN is 3 x stage + kind
@@ -503,7 +504,8 @@ package afl_pkg;
     logic [5:0][15:0]  conv_coeff;
     logic [67:0][15:0] ldc_coeff;
     afl_conv_cfg_t     conv;
-    logic [31:0]       rsvd_00;
+    logic [30:0]       rsvd_01;
+    logic              override;
   } afl_filter_cfg_t;
 
   // Slot, 576 bytes at 0x400 + 0x240 x slot
