@@ -23,7 +23,7 @@ module afl_fe_cfg_check
     output logic                       slot_valid
 );
 
-  localparam int unsigned Codes = 17;
+  localparam int unsigned Codes = 18;
   localparam int unsigned CodeW = $clog2(Codes);
   localparam logic [7:0] FirstCode = 8'h10;
   localparam int unsigned StageCount = 5;
@@ -184,6 +184,7 @@ module afl_fe_cfg_check
   logic feature2_q;
   logic step2_q;
   logic conv2_q;
+  logic taps2_q;
   logic [COORD_W-1:0] chroma_w2;
   logic [COORD_W-1:0] chroma_h2;
   logic [PLANES-1:0][32:0] row_bytes3_q;
@@ -252,6 +253,9 @@ module afl_fe_cfg_check
          slot1_q.step_y == '0 || slot1_q.step_y > STEP_MAX);
     conv2_q <= slot1_q.ctrl.filter_mode == FILTER_CONV2D &&
         (slot1_q.step_x != STEP_ONE || slot1_q.step_y != STEP_ONE);
+    taps2_q <= (slot1_q.ctrl.filter_mode == FILTER_LDC) == (slot1_q.ctrl.geo_mode == GEO_SCALE) ||
+        (slot1_q.ctrl.filter_mode inside {FILTER_LDC, FILTER_CONV2D} &&
+         (slot1_q.sclr.length_x != FILTER_5TAP || slot1_q.sclr.length_y != FILTER_5TAP));
   end
 
   always_comb begin
@@ -287,9 +291,8 @@ module afl_fe_cfg_check
     err[bit_of(ERR_FEATURE)] = feature2_q;
     err[bit_of(ERR_SCALE_STEP)] = step2_q;
     err[bit_of(ERR_CONV_RATIO)] = conv2_q;
-    err[bit_of(ERR_FP16_FILTER)] = fmt2_q.fp16 &&
-        (slot2_q.sclr.length_x != FILTER_1TAP || slot2_q.sclr.length_y != FILTER_1TAP ||
-         slot2_q.ctrl.fmt_mat_en || slot2_q.ctrl.eotf_en);
+    err[bit_of(ERR_FP16_FILTER)] = fmt2_q.fp16 && (slot2_q.ctrl.fmt_mat_en || slot2_q.ctrl.eotf_en);
+    err[bit_of(ERR_FILTER_TAPS)] = taps2_q;
     part3_q <= err;
   end
 
