@@ -215,7 +215,7 @@ TNR = ("tnr", 0x180, 0x180, [
 ])
 
 FILTER = ("filter", 0x300, 0x100, [
-    (0x00, [("FilterOverride", 0, 1, "override", "scaler tables instead of the defaults")]),
+    (0x00, [("FilterOverride", 0, 1, "coef_override", "scaler tables instead of the defaults")]),
     (0x04, [("Log2CoeffSum", 0, 4, "conv.log2_coeff_sum", ""),
             ("FilterAdjustFactor", 4, 9, "conv.adjust_factor", "U1.8")]),
     (0x08, [("EdgeEnhanceEn", 0, 3, "conv.edge_enhance_en", "per component"),

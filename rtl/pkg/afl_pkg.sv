@@ -507,7 +507,7 @@ package afl_pkg;
     logic [67:0][15:0] ldc_coeff;
     afl_conv_cfg_t     conv;
     logic [30:0]       rsvd_01;
-    logic              override;
+    logic              coef_override;
   } afl_filter_cfg_t;
 
   // Slot, 576 bytes at 0x400 + 0x240 x slot

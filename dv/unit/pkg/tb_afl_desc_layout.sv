@@ -1203,8 +1203,8 @@ module tb_afl_desc_layout;
     value = {16{32'h63c7f662}};
     put('h300, 0, 1, value);
     desc = afl_desc_t'(image);
-    if (1'(desc.filter.override) !== value[0:0]) begin
-      $error("field FilterOverride (filter.override) misplaced");
+    if (1'(desc.filter.coef_override) !== value[0:0]) begin
+      $error("field FilterOverride (filter.coef_override) misplaced");
       errors++;
     end
     image = '0;
