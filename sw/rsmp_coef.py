@@ -9,6 +9,8 @@ rounded to S10 and corrected to sum 256 at the largest coefficient.
 
 import math
 import pathlib
+import shutil
+import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PHASES = 32
@@ -65,7 +67,11 @@ def write_package(table):
         lines.append("  };")
         lines.append("")
     lines.append("endpackage")
-    (ROOT / "rtl/resampler/afl_rsmp_coef_pkg.sv").write_text("\n".join(lines) + "\n")
+    path = ROOT / "rtl/resampler/afl_rsmp_coef_pkg.sv"
+    path.write_text("\n".join(lines) + "\n")
+    # The RTL is kept in Verible's layout
+    if shutil.which("verible-verilog-format"):
+        subprocess.run(["verible-verilog-format", "--inplace", str(path)], check=True)
 
 
 def write_tables(table):
