@@ -2,6 +2,8 @@
 rtl/pkg/afl_pkg.sv
 rtl/common/fp16/afl_fp16_pkg.sv
 rtl/geom/afl_src_pkg.sv
+rtl/resampler/afl_rsmp_pkg.sv
+rtl/resampler/afl_rsmp_coef_pkg.sv
 rtl/geom/afl_geom_pkg.sv
 rtl/cache/afl_cache_pkg.sv
 rtl/frontend/afl_fe_pkg.sv
@@ -61,9 +63,11 @@ rtl/unpack/afl_unpack_cups.sv
 rtl/unpack/afl_unpack_fmt.sv
 rtl/resampler/afl_resampler.sv
 rtl/resampler/afl_rsmp_coef.sv
-rtl/resampler/afl_rsmp_hfilt.sv
-rtl/resampler/afl_rsmp_strip.sv
-rtl/resampler/afl_rsmp_vfilt.sv
+rtl/resampler/afl_rsmp_delay.sv
+rtl/resampler/afl_rsmp_dot.sv
+rtl/resampler/afl_rsmp_round.sv
+rtl/resampler/afl_rsmp_block.sv
+rtl/resampler/afl_rsmp_setup.sv
 rtl/in_color/afl_in_color.sv
 rtl/in_color/afl_in_color_delay.sv
 rtl/in_color/afl_in_color_lut.sv

@@ -7,3 +7,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
 
 // The package names every layout constant; some are used only by testbenches.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/afl_pkg.sv"
+
+// The record package names the strip buffer's sizes and the full table row,
+// and the default table holds the 10-tap sets, for the strip-buffer path
+// that reads 10-tap filters; the lane-block filters do not use them.
+lint_off -rule UNUSEDPARAM -file "*rtl/geom/afl_src_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/resampler/afl_rsmp_coef_pkg.sv"

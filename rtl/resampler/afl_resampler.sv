@@ -1,10 +1,12 @@
-// Resampler. Footprints are filtered horizontally per lane, can be kept in the
-// strip buffer for the vertical filter, and leave as destination quads with
-// the record that the geometry engine built. The pipeline moves as one: every
+// Resampler. Each footprint request brings, for the lanes it serves, a tap
+// block per lane; the setup stages pick coefficients and cut the blocks, and
+// one filter per lane and component turns each block into a 20-bit component.
+// A quad leaves after its last request. The pipeline moves as one: every
 // stage advances when the output skid buffer has room.
 module afl_resampler
   import afl_pkg::*;
   import afl_src_pkg::*;
+  import afl_rsmp_pkg::*;
 (
     input logic                clk,
     input logic                rst_n,
@@ -13,6 +15,12 @@ module afl_resampler
           afl_stream_if.source quad_out,
           afl_tbl_wr_if.sink   tbl
 );
+
+  localparam int unsigned SetupStages = 2;
+  localparam int unsigned BlockStages = 18;
+  localparam int unsigned Stages = SetupStages + BlockStages;
+  localparam int unsigned Comps = 4;
+  localparam int unsigned ColorComps = 3;
 
   // Stream ends, also seen by the bound checker
   logic comp_in_valid;
@@ -33,14 +41,7 @@ module afl_resampler
 
   // Component input
   logic item_valid;
-  // Single-plane formats leave the plane field unread
-  /* verilator lint_off UNUSEDSIGNAL */
   afl_fp_comp_t item;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Only the vertical phase is read here, and the record padding never
-  /* verilator lint_off UNUSEDSIGNAL */
-  afl_src_rec_t item_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   afl_skid #(
       .WIDTH($bits(afl_fp_comp_t))
@@ -55,147 +56,142 @@ module afl_resampler
       .out_data (item)
   );
 
-  assign item_rec = afl_src_rec_t'(item.rec);
-
-  // Coefficients, the vertical phase of lane 0
-  logic [COEF_TAPS-1:0][COEF_W-1:0] coef;
-  logic [COEF_TAPS-1:0][COEF_W-1:0] coef_c;
-  logic [COEF_TAPS-1:0][COEF_W-1:0] coef_d;
-
-  afl_rsmp_coef u_coef (
-      .clk    (clk),
-      .tbl    (tbl),
-      .rd_en  (enable && item_valid && !item.nofetch),
-      .rd_slot(item.slot[$clog2(NUM_SLOTS)-1:0]),
-      .rd_row ({1'b1, item_rec.plan.phase_y[0]}),
-      .rd_coef(coef)
-  );
-
-  // Horizontal filter
-  logic valid_b;
-  logic nofetch_b;
-  // Record padding is never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  afl_src_rec_t rec_b;
-  /* verilator lint_on UNUSEDSIGNAL */
-  afl_pixel_t [PPC-1:0] pixel_b;
-
-  // The filters take the low 16 bits, which unpack fills today
-  afl_pixel_t [FP_PIXELS-1:0] item_pixel;
-
-  always_comb begin
-    for (int index = 0; index < FP_PIXELS; index++) begin
-      for (int comp = 0; comp < 4; comp++) begin
-        item_pixel[index][comp] = item.pixel[index][comp][COMP_W-1:0];
-      end
-    end
-  end
-
-  afl_rsmp_hfilt u_hfilt (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .enable     (enable),
-      .in_valid   (item_valid),
-      .in_nofetch (item.nofetch),
-      .in_rec     (item_rec),
-      .in_pixel   (item_pixel),
-      .out_valid  (valid_b),
-      .out_nofetch(nofetch_b),
-      .out_rec    (rec_b),
-      .out_pixel  (pixel_b)
-  );
-
-  // Strip buffer, column of the quad within the tile
-  logic [STRIP_ADDR_W-1:0] column_b;
-  afl_pixel_t [STRIP_ROWS-1:0][PPC-1:0] strip_c;
-  afl_pixel_t [STRIP_ROWS-1:0][PPC-1:0] strip_d;
-
-  assign column_b = STRIP_ADDR_W'(rec_b.dest.quad_x - rec_b.dest.tile_x[COORD_W-1:PPC_W]);
-
-  afl_rsmp_strip u_strip (
-      .clk    (clk),
-      .wr_en  (enable && valid_b && !nofetch_b && rec_b.plan.strip_write),
-      .wr_row (rec_b.plan.strip_row),
-      .wr_addr(column_b),
-      .wr_data(pixel_b),
-      .rd_en  (enable && valid_b && rec_b.plan.strip_read),
-      .rd_addr(column_b),
-      .rd_data(strip_c)
-  );
-
-  // Stages C and D: strip and coefficient reads registered
-  logic valid_c;
-  logic valid_d;
-  logic nofetch_c;
-  logic nofetch_d;
-  afl_src_dest_t dest_c;
-  afl_src_dest_t dest_d;
-  logic strip_read_c;
-  logic strip_read_d;
-  logic [STRIP_ROW_W-1:0] strip_first_c;
-  logic [STRIP_ROW_W-1:0] strip_first_d;
-  afl_pixel_t [PPC-1:0] pixel_c;
-  afl_pixel_t [PPC-1:0] pixel_d;
+  logic [Stages-1:0] valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_c <= 1'b0;
-      valid_d <= 1'b0;
+      valid_q <= '0;
     end else if (enable) begin
-      valid_c <= valid_b;
-      valid_d <= valid_c;
+      valid_q <= {valid_q[Stages-2:0], item_valid};
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (enable) begin
-      nofetch_c <= nofetch_b;
-      dest_c <= rec_b.dest;
-      strip_read_c <= rec_b.plan.strip_read;
-      strip_first_c <= rec_b.plan.strip_first;
-      pixel_c <= pixel_b;
-      coef_c <= coef;
-      nofetch_d <= nofetch_c;
-      dest_d <= dest_c;
-      strip_read_d <= strip_read_c;
-      strip_first_d <= strip_first_c;
-      pixel_d <= pixel_c;
-      coef_d <= coef_c;
-      strip_d <= strip_c;
-    end
-  end
+  // Setup
+  // The record's padding and the strip fields are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  afl_src_rec_t rec_s;
+  afl_conv_cfg_t conv_cfg_s;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic nofetch_s;
+  afl_src_pixel_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0] block_s;
+  coef_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0] coef_h_s;
+  coef_t [PPC-1:0][BLOCK-1:0] coef_v_s;
+  logic [PPC-1:0] one_x_s;
+  logic [PPC-1:0] one_y_s;
+  logic [PPC-1:0][BLOCK_W-1:0] near_row_s;
+  logic [PPC-1:0][BLOCK_W-1:0] near_col_s;
+  logic fp16_s;
+  logic conv_s;
+  logic bypass_s;
+  logic clamp_unit_s;
 
-  // Vertical filter
-  logic quad_valid;
-  logic quad_ready;
-  afl_quad_pix_t quad;
-
-  afl_rsmp_vfilt u_vfilt (
+  afl_rsmp_setup u_setup (
       .clk           (clk),
-      .rst_n         (rst_n),
       .enable        (enable),
-      .in_valid      (valid_d),
-      .in_nofetch    (nofetch_d),
-      .in_dest       (dest_d),
-      .in_strip_read (strip_read_d),
-      .in_strip_first(strip_first_d),
-      .in_pixel      (pixel_d),
-      .strip         (strip_d),
-      .coef          (coef_d),
-      .out_valid     (quad_valid),
-      .out           (quad)
+      .cfg           (cfg),
+      .tbl           (tbl),
+      .in_valid      (item_valid),
+      .in            (item),
+      .out_rec       (rec_s),
+      .out_nofetch   (nofetch_s),
+      .out_block     (block_s),
+      .out_coef_h    (coef_h_s),
+      .out_coef_v    (coef_v_s),
+      .out_one_x     (one_x_s),
+      .out_one_y     (one_y_s),
+      .out_near_row  (near_row_s),
+      .out_near_col  (near_col_s),
+      .out_fp16      (fp16_s),
+      .out_conv      (conv_s),
+      .out_bypass    (bypass_s),
+      .out_clamp_unit(clamp_unit_s),
+      .out_conv_cfg  (conv_cfg_s)
   );
 
-  assign enable = !quad_valid || quad_ready;
+  // Lane filters
+  afl_src_pixel_t [PPC-1:0] filtered;
 
-  afl_src_quad_t quad_wide;
+  for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
+    for (genvar comp = 0; comp < Comps; comp++) begin : g_comp
+      afl_comp_t [BLOCK-1:0][BLOCK-1:0] tap;
 
-  always_comb begin
-    quad_wide.quad = quad.quad;
-    for (int lane = 0; lane < PPC; lane++) begin
-      quad_wide.pixel[lane] = src_pixel_widen(quad.pixel[lane]);
+      always_comb begin
+        for (int row = 0; row < BLOCK; row++) begin
+          for (int col = 0; col < BLOCK; col++) begin
+            tap[row][col] = block_s[lane][row][col][comp];
+          end
+        end
+      end
+
+      afl_rsmp_block u_block (
+          .clk         (clk),
+          .enable      (enable),
+          .tap         (tap),
+          .coef_h      (coef_h_s[lane]),
+          .coef_v      (coef_v_s[lane]),
+          .fp16        (fp16_s),
+          .conv        (conv_s),
+          .one_x       (one_x_s[lane]),
+          .one_y       (one_y_s[lane]),
+          .bypass      (bypass_s),
+          .near_row    (near_row_s[lane]),
+          .near_col    (near_col_s[lane]),
+          .adjust      (conv_cfg_s.adjust_factor),
+          .log2_sum    (conv_cfg_s.log2_coeff_sum),
+          .edge_enhance(comp < ColorComps && conv_cfg_s.edge_enhance_en[comp%ColorComps]),
+          .thresh_low  (conv_cfg_s.thresh_low),
+          .thresh_high (conv_cfg_s.thresh_high),
+          .clamp_unit  (clamp_unit_s),
+          .result      (filtered[lane][comp])
+      );
     end
   end
+
+  // Request record alongside the filters
+  afl_src_dest_t dest_f;
+  logic nofetch_f;
+  logic [PPC-1:0] part_lanes_f;
+  logic part_last_f;
+
+  afl_rsmp_delay #(
+      .WIDTH ($bits(afl_src_dest_t) + PPC + 2),
+      .STAGES(BlockStages)
+  ) u_record (
+      .clk   (clk),
+      .enable(enable),
+      .in    ({rec_s.dest, rec_s.plan.part_lanes, rec_s.plan.part_last, nofetch_s}),
+      .out   ({dest_f, part_lanes_f, part_last_f, nofetch_f})
+  );
+
+  // Quad assembly: a split quad gathers its lanes over its requests
+  logic valid_f;
+  afl_src_pixel_t [PPC-1:0] held_q;
+  afl_src_pixel_t [PPC-1:0] gathered;
+  logic quad_valid;
+  logic quad_ready;
+  afl_src_quad_t quad;
+
+  assign valid_f = valid_q[Stages-1];
+
+  always_comb begin
+    for (int lane = 0; lane < PPC; lane++) begin
+      gathered[lane] = part_lanes_f[lane] ? filtered[lane] : held_q[lane];
+    end
+  end
+
+  // Lanes that no request of a quad serves leave as zero
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (enable && valid_f) begin
+      held_q <= part_last_f ? '0 : gathered;
+    end
+  end
+
+  assign quad_valid = valid_f && part_last_f;
+  assign quad.pixel = nofetch_f ? '0 : gathered;
+  assign quad.quad  = dest_unpack(dest_f);
+  assign enable     = !quad_valid || quad_ready;
 
   // Quad output
   afl_skid #(
@@ -205,7 +201,7 @@ module afl_resampler
       .rst_n    (rst_n),
       .in_valid (quad_valid),
       .in_ready (quad_ready),
-      .in_data  (quad_wide),
+      .in_data  (quad),
       .out_valid(quad_out_valid),
       .out_ready(quad_out_ready),
       .out_data (quad_out_data)

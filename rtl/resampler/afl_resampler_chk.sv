@@ -13,7 +13,7 @@ module afl_resampler_chk
     input afl_src_quad_t out_data
 );
 
-  localparam int unsigned Depth = 16;
+  localparam int unsigned Depth = 32;
   localparam int unsigned PtrW = $clog2(Depth);
 
   afl_src_rec_t in_rec;
@@ -36,7 +36,7 @@ module afl_resampler_chk
     end
   endfunction
 
-  // Quads inside the unit, in order
+  // Quads inside the unit, in order, counted at their last request
   afl_quad_t quads_q[Depth];
   logic [PtrW-1:0] head_q;
   logic [PtrW-1:0] tail_q;
@@ -48,14 +48,14 @@ module afl_resampler_chk
       tail_q  <= '0;
       count_q <= '0;
     end else begin
-      if (in_take) begin
+      if (in_take && in_rec.plan.part_last) begin
         quads_q[tail_q] <= in_quad;
         tail_q <= tail_q + 1'b1;
       end
       if (out_take) begin
         head_q <= head_q + 1'b1;
       end
-      count_q <= count_q + (PtrW + 1)'(in_take) - (PtrW + 1)'(out_take);
+      count_q <= count_q + (PtrW + 1)'(in_take && in_rec.plan.part_last) - (PtrW + 1)'(out_take);
     end
   end
 
@@ -92,7 +92,13 @@ module afl_resampler_chk
       out_take |-> count_q != 0 && out_quad == quads_q[head_q]);
 
   a_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> count_q < (PtrW + 1)'(Depth));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_take && in_rec.plan.part_last |-> count_q < (PtrW + 1)'(Depth));
+
+  // Requests of a split quad share its record up to the pass end
+  a_part_dest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_take && !in_rec.plan.part_last |-> !in_rec.dest.pass_end);
 
   c_out_stall :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);

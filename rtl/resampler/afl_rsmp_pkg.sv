@@ -1,0 +1,203 @@
+// Resampler widths and the block floating point helpers of its filters
+package afl_rsmp_pkg;
+  import afl_pkg::*;
+
+  // Lane blocks are at most 5x5 taps
+  localparam int unsigned BLOCK = 5;
+  localparam int unsigned BLOCK_W = $clog2(BLOCK);
+  localparam int unsigned TAP_COEF_W = 10;
+  localparam int unsigned EXP_W = 5;
+  localparam int unsigned GUARD_BITS = 4;
+  localparam int unsigned ALIGN_W = 16;
+  localparam int unsigned PROD_W = SRC_COMP_W + TAP_COEF_W;
+  localparam int unsigned SUM_W = PROD_W + 3;
+  localparam int unsigned CONV_SUM_W = SUM_W + 3;
+  localparam int unsigned ADJUST_W = 9;
+  localparam int unsigned GAIN_W = CONV_SUM_W + ADJUST_W + 1;
+  localparam int unsigned WIDE_W = 48;
+  localparam int unsigned MSB_W = $clog2(WIDE_W);
+  localparam int unsigned SCALE_W = 8;
+  localparam int unsigned THRESH_W = 12;
+
+  // Separable sums are S 2^(E - 37), convolution sums F S 2^(E - 45 - L)
+  localparam int unsigned SEP_SCALE_BIAS = 37;
+  localparam int unsigned CONV_SCALE_BIAS = 45;
+  localparam int unsigned SEP_SHIFT = 8;
+
+  localparam logic [FP16_W-1:0] FP16_QNAN = 16'h7E00;
+  localparam logic [FP16_W-1:0] FP16_POS_INF = 16'h7C00;
+  localparam logic [FP16_W-1:0] FP16_NEG_INF = 16'hFC00;
+
+  localparam logic signed [SRC_COMP_W-1:0] CODE_MAX = {1'b0, {(SRC_COMP_W - 1) {1'b1}}};
+  localparam logic signed [SRC_COMP_W-1:0] CODE_MIN = {1'b1, {(SRC_COMP_W - 1) {1'b0}}};
+  localparam logic signed [SRC_COMP_W-1:0] CLAMP_WIDE_LOW = -20'sd98303;
+  localparam logic signed [SRC_COMP_W-1:0] CLAMP_WIDE_HIGH = 20'sd163837;
+  localparam logic signed [SRC_COMP_W-1:0] CLAMP_UNIT_HIGH = 20'sd65535;
+
+  typedef logic signed [TAP_COEF_W-1:0] coef_t;
+  typedef logic signed [SRC_COMP_W-1:0] code_t;
+  typedef logic signed [ALIGN_W-1:0] aligned_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [SCALE_W-1:0] scale_t;
+
+  // Special values met among the taps of one sum
+  typedef struct packed {
+    logic nan;
+    logic pos_inf;
+    logic neg_inf;
+  } special_t;
+
+  // A tap sum's largest exponent and its specials
+  typedef struct packed {
+    logic [EXP_W-1:0] exponent;
+    special_t         special;
+  } tap_class_t;
+
+  // FP16 fields, subnormals with exponent 1. The helpers take whole 20-bit
+  // components and read the FP16 bits they need.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [EXP_W-1:0] fp16_exponent(input afl_comp_t word);
+    return word[14:10] == '0 ? EXP_W'(1) : word[14:10];
+  endfunction
+
+  function automatic logic fp16_is_special(input afl_comp_t word);
+    return word[14:10] == '1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Class of one tap that takes part in a sum
+  function automatic tap_class_t tap_class(input afl_comp_t word, input coef_t coef,
+                                           input logic fp16);
+    tap_class_t result;
+    result = '0;
+    if (fp16 && coef != '0) begin
+      if (fp16_is_special(word)) begin
+        result.special.nan = word[9:0] != '0;
+        result.special.pos_inf = word[9:0] == '0 && word[15] == coef[TAP_COEF_W-1];
+        result.special.neg_inf = word[9:0] == '0 && word[15] != coef[TAP_COEF_W-1];
+      end else begin
+        result.exponent = fp16_exponent(word);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic tap_class_t class_merge(input tap_class_t left, input tap_class_t right);
+    tap_class_t result;
+    result.exponent = left.exponent > right.exponent ? left.exponent : right.exponent;
+    result.special  = left.special | right.special;
+    return result;
+  endfunction
+
+  // Tap aligned to the sum's exponent with four guard bits, truncated toward minus infinity
+  function automatic code_t tap_align(input afl_comp_t word, input logic [EXP_W-1:0] exponent,
+                                      input logic fp16);
+    aligned_t magnitude;
+    aligned_t signed_value;
+    aligned_t shifted;
+    logic [EXP_W-1:0] distance;
+    if (!fp16) begin
+      return code_t'(word);
+    end
+    magnitude = aligned_t'({word[14:10] != '0, word[9:0], GUARD_BITS'(0)});
+    signed_value = word[15] ? -magnitude : magnitude;
+    distance = exponent - fp16_exponent(word);
+    shifted = signed_value >>> distance;
+    return code_t'(shifted);
+  endfunction
+
+  // Final FP16 of a sum with specials, where finite sums were rounded already
+  function automatic logic [FP16_W-1:0] special_value(input special_t special,
+                                                      input logic [FP16_W-1:0] finite);
+    if (special.nan || (special.pos_inf && special.neg_inf)) begin
+      return FP16_QNAN;
+    end else if (special.pos_inf) begin
+      return FP16_POS_INF;
+    end else if (special.neg_inf) begin
+      return FP16_NEG_INF;
+    end
+    return finite;
+  endfunction
+
+  // Index of the leading one of a magnitude
+  function automatic logic [MSB_W-1:0] leading_one(input logic [WIDE_W-1:0] magnitude);
+    logic [MSB_W-1:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < WIDE_W; bit_index++) begin
+      if (magnitude[bit_index]) begin
+        position = MSB_W'(bit_index);
+      end
+    end
+    return position;
+  endfunction
+
+  // Magnitude times 2^scale to FP16, nearest even, subnormals kept, overflow to infinity
+  function automatic logic [FP16_W-1:0] fp16_round(
+      input logic sign, input logic [WIDE_W-1:0] magnitude, input logic [MSB_W-1:0] msb,
+      input scale_t scale);
+    logic signed [SCALE_W+1:0] lsb_exp;
+    logic signed [SCALE_W+1:0] shift;
+    // Only the twelve bits at the rounding point survive the shift
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WIDE_W-1:0] kept;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic guard;
+    logic sticky;
+    logic [11:0] mantissa;
+    logic signed [SCALE_W+1:0] biased;
+    if (magnitude == '0) begin
+      return '0;
+    end
+    lsb_exp = (SCALE_W + 2)'(msb) + (SCALE_W + 2)'(scale) - 10'sd10;
+    if (lsb_exp < -10'sd24) begin
+      lsb_exp = -10'sd24;
+    end
+    shift  = lsb_exp - (SCALE_W + 2)'(scale);
+    kept   = '0;
+    guard  = 1'b0;
+    sticky = 1'b0;
+    if (shift <= 0) begin
+      kept = magnitude << (-shift);
+    end else begin
+      kept   = magnitude >> shift;
+      guard  = (magnitude & (WIDE_W'(1) << (shift - 1))) != '0;
+      sticky = (magnitude & ((WIDE_W'(1) << (shift - 1)) - 1'b1)) != '0;
+    end
+    mantissa = kept[11:0] + 12'(guard && (sticky || kept[0]));
+    if (mantissa[11]) begin
+      mantissa = 12'h400;
+      lsb_exp  = lsb_exp + 1'b1;
+    end
+    if (!mantissa[10]) begin
+      return {sign, 5'd0, mantissa[9:0]};
+    end
+    biased = lsb_exp + 10'sd25;
+    if (biased >= 10'sd31) begin
+      return {sign, 5'h1F, 10'd0};
+    end
+    return {sign, biased[4:0], mantissa[9:0]};
+  endfunction
+
+  // Fixed-point result: round half up, shift, saturate to 20 bits
+  function automatic code_t code_round(input wide_t value, input logic [4:0] shift);
+    wide_t rounded;
+    rounded = (value + (wide_t'(1) <<< (shift - 1'b1))) >>> shift;
+    if (rounded > wide_t'(CODE_MAX)) begin
+      return CODE_MAX;
+    end else if (rounded < wide_t'(CODE_MIN)) begin
+      return CODE_MIN;
+    end
+    return code_t'(rounded);
+  endfunction
+
+  function automatic code_t code_saturate(input logic signed [SRC_COMP_W:0] value);
+    if (value > (SRC_COMP_W + 1)'(CODE_MAX)) begin
+      return CODE_MAX;
+    end else if (value < (SRC_COMP_W + 1)'(CODE_MIN)) begin
+      return CODE_MIN;
+    end
+    return code_t'(value);
+  endfunction
+
+endpackage
