@@ -5,15 +5,19 @@ rtl/if/afl_stream_if.sv
 rtl/if/afl_status_if.sv
 rtl/if/afl_tbl_wr_if.sv
 rtl/geom/afl_src_pkg.sv
+rtl/resampler/afl_rsmp_pkg.sv
+rtl/resampler/afl_rsmp_coef_pkg.sv
 rtl/unpack/afl_unpack_fmt.sv
 rtl/unpack/afl_cups.sv
 rtl/unpack/afl_unpack_cups.sv
 rtl/unpack/afl_unpack_cups_chk.sv
 rtl/unpack/afl_unpack_bind.sv
 rtl/resampler/afl_rsmp_coef.sv
-rtl/resampler/afl_rsmp_strip.sv
-rtl/resampler/afl_rsmp_hfilt.sv
-rtl/resampler/afl_rsmp_vfilt.sv
+rtl/resampler/afl_rsmp_delay.sv
+rtl/resampler/afl_rsmp_dot.sv
+rtl/resampler/afl_rsmp_round.sv
+rtl/resampler/afl_rsmp_block.sv
+rtl/resampler/afl_rsmp_setup.sv
 rtl/resampler/afl_resampler.sv
 rtl/resampler/afl_resampler_chk.sv
 rtl/resampler/afl_resampler_bind.sv

@@ -11,7 +11,6 @@ module tb_afl_srcpath;
   localparam int unsigned ImageW = 48;
   localparam int unsigned ImageH = 20;
   localparam int unsigned PixelW = FP_PIXEL_BYTES * 8;
-  localparam int unsigned QuadsPerRow = TILE_W / PPC + 1;
 
   logic clk;
   logic rst_n;
@@ -48,8 +47,6 @@ module tb_afl_srcpath;
 
   // Source images, one per slot
   logic [PixelW-1:0] image[NUM_SLOTS][ImageH][ImageW];
-  afl_pixel_t strip[STRIP_ROWS][QuadsPerRow][PPC];
-  bit strip_written[STRIP_ROWS][QuadsPerRow];
   afl_quad_pix_t expected[$];
   afl_fp16_warn_t warn_expected[$];
   afl_fp16_warn_t warn_seen;
@@ -168,7 +165,6 @@ module tb_afl_srcpath;
     int unsigned box_y1;
     int unsigned window_x;
     int unsigned window_y;
-    int unsigned column;
     int unsigned quad_x;
     bit nofetch;
     afl_fp16_warn_t item_warn;
@@ -212,17 +208,9 @@ module tb_afl_srcpath;
       rec.plan.phase_x[lane] = PHASE_W'($urandom());
       rec.plan.phase_y[lane] = PHASE_W'($urandom());
     end
-    column = (quad_x - int'(quad.tile_x) / PPC) % (2 ** STRIP_ADDR_W);
-    if (!nofetch && $urandom_range(0, 3) == 0) begin
-      rec.plan.strip_write = 1'b1;
-      rec.plan.strip_row   = STRIP_ROW_W'($urandom_range(0, STRIP_ROWS - 1));
-    end else begin
-      int unsigned row = $urandom_range(0, STRIP_ROWS - 1);
-      if (strip_written[row][column] && $urandom_range(0, 2) == 0) begin
-        rec.plan.strip_read  = 1'b1;
-        rec.plan.strip_first = STRIP_ROW_W'(row);
-      end
-    end
+    // Scale mode: one request per quad, serving every lane that reads the source
+    rec.plan.part_last = 1'b1;
+    rec.plan.part_lanes = quad.lanes & ~quad.fill;
 
     window_x = $urandom_range(0, ImageW - FP_COLS);
     window_y = $urandom_range(0, ImageH - FP_ROWS);
@@ -255,11 +243,8 @@ module tb_afl_srcpath;
         if (quad.lanes[lane] && !quad.fill[lane]) begin
           item_warn |= lane_warn;
         end
-        if (rec.plan.strip_write) begin
-          strip[rec.plan.strip_row][column][lane]   = tap;
-          strip_written[rec.plan.strip_row][column] = 1'b1;
-        end
-        want.pixel[lane] = rec.plan.strip_read ? strip[rec.plan.strip_first][column][lane] : tap;
+        // 1-tap filters pass the tap unchanged; unserved lanes leave as zero
+        want.pixel[lane] = rec.plan.part_lanes[lane] ? tap : '0;
       end
     end
     expected.push_back(want);

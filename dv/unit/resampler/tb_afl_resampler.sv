@@ -1,0 +1,740 @@
+// Unit test of the resampler filters against a model of the interface
+// specification's "Filters" section
+module tb_afl_resampler;
+  import afl_pkg::*;
+  import afl_src_pkg::*;
+
+  localparam int unsigned TimeoutCycles = 2_000_000;
+  localparam int unsigned Jobs = 12;
+  localparam int unsigned QuadsPerJob = 800;
+  localparam int unsigned Block = 5;
+  localparam int unsigned FillCycles = 40;
+  localparam string DefaultTables = "doc/rsmp_coef_tables.rst.inc";
+
+  logic clk;
+  logic rst_n;
+
+  afl_cfg_if cfg (.clk(clk));
+  afl_tbl_wr_if tbl (.clk(clk));
+  afl_stream_if #(.T(afl_fp_comp_t)) comp_s (.clk(clk));
+  afl_stream_if #(.T(afl_src_quad_t)) quad_s (.clk(clk));
+
+  afl_resampler u_resampler (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cfg     (cfg),
+      .comp_in (comp_s),
+      .quad_out(quad_s),
+      .tbl     (tbl)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Model state
+  int default_5tap[3][32][5];
+  int scaler_table[NUM_SLOTS][64][10];
+  afl_src_quad_t expected[$];
+  int errors;
+  int checked;
+  int cycle;
+  int in_rate;
+  int out_rate;
+  int seen_mode[string];
+
+  // -------------------------------------------------------------------------
+  // Numbers
+  // -------------------------------------------------------------------------
+  function automatic longint code_of(input logic [19:0] word);
+    return longint'($signed(word));
+  endfunction
+
+  function automatic logic [19:0] sat20(input longint value);
+    if (value > 524287) return 20'h7FFFF;
+    if (value < -524288) return 20'h80000;
+    return 20'(value);
+  endfunction
+
+  function automatic int s10(input logic [15:0] field);
+    return int'($signed(field[9:0]));
+  endfunction
+
+  // Exact value S 2^scale to FP16, nearest even
+  function automatic logic [15:0] to_fp16(input longint sum, input int scale);
+    real value;
+    real magnitude;
+    real ulp;
+    real scaled;
+    real whole;
+    int exponent;
+    longint mantissa;
+    bit sign;
+    if (sum == 0) return 16'h0000;
+    sign = sum < 0;
+    value = real'(sum) * (2.0 ** scale);
+    magnitude = sign ? -value : value;
+    if (magnitude >= 65520.0) return sign ? 16'hFC00 : 16'h7C00;
+    exponent = 0;
+    for (int e = 30; e >= 1; e--) begin
+      if (magnitude >= 2.0 ** (e - 15)) begin
+        exponent = e;
+        break;
+      end
+    end
+    ulp = exponent == 0 ? 2.0 ** (-24) : 2.0 ** (exponent - 25);
+    scaled = magnitude / ulp;
+    whole = $floor(scaled);
+    mantissa = longint'(whole);
+    if (scaled - whole > 0.5 || (scaled - whole == 0.5 && mantissa % 2 == 1)) mantissa++;
+    if (exponent == 0) return {sign, 15'(mantissa)};
+    if (mantissa == 2048) begin
+      mantissa = 1024;
+      exponent++;
+    end
+    if (exponent == 31) return sign ? 16'hFC00 : 16'h7C00;
+    return {sign, 5'(exponent), 10'(mantissa - 1024)};
+  endfunction
+
+  // Block floating point terms of one sum
+  typedef struct {
+    bit nan;
+    bit pos_inf;
+    bit neg_inf;
+    bit any;
+    int exponent;
+  } sum_class_t;
+
+  function automatic void classify(input logic [15:0] x, input int c, inout sum_class_t cl);
+    if (c == 0) return;
+    cl.any = 1;
+    if (x[14:10] == 5'h1F) begin
+      if (x[9:0] != 0) cl.nan = 1;
+      else if (x[15] == (c < 0)) cl.pos_inf = 1;
+      else cl.neg_inf = 1;
+    end else begin
+      int e;
+      e = x[14:10] == 0 ? 1 : int'(x[14:10]);
+      if (e > cl.exponent) cl.exponent = e;
+    end
+  endfunction
+
+  function automatic logic [15:0] special_of(input sum_class_t cl);
+    if (cl.nan || (cl.pos_inf && cl.neg_inf)) return 16'h7E00;
+    if (cl.pos_inf) return 16'h7C00;
+    return 16'hFC00;
+  endfunction
+
+  function automatic longint aligned(input logic [15:0] x, input int exponent);
+    longint m;
+    int e;
+    e = x[14:10] == 0 ? 1 : int'(x[14:10]);
+    m = (x[14:10] == 0 ? 0 : 1024) + longint'(x[9:0]);
+    m = m * 16;
+    if (x[15]) m = -m;
+    return m >>> (exponent - e);
+  endfunction
+
+  // One tap sum, T(c, s) of the specification
+  function automatic logic [19:0] tap_sum(input logic [19:0] tap[], input int coef[],
+                                          input bit fp16);
+    longint sum;
+    sum_class_t cl;
+    sum = 0;
+    if (!fp16) begin
+      foreach (tap[k]) sum += longint'(coef[k]) * code_of(tap[k]);
+      return sat20((sum + 128) >>> 8);
+    end
+    cl = '{default: 0};
+    foreach (tap[k]) classify(tap[k][15:0], coef[k], cl);
+    if (!cl.any) return 20'h0;
+    if (cl.nan || cl.pos_inf || cl.neg_inf) return {4'h0, special_of(cl)};
+    foreach (tap[k]) begin
+      if (coef[k] != 0) sum += longint'(coef[k]) * aligned(tap[k][15:0], cl.exponent);
+    end
+    return {4'h0, to_fp16(sum, cl.exponent - 37)};
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Coefficients
+  // -------------------------------------------------------------------------
+  function automatic int taps_of(input afl_filter_len_e length);
+    case (length)
+      FILTER_1TAP: return 1;
+      FILTER_2TAP: return 2;
+      FILTER_5TAP: return 5;
+      default: return 10;
+    endcase
+  endfunction
+
+  function automatic int band_of(input logic [31:0] step);
+    if (step <= 32'h10000) return 0;
+    if (step <= 32'h20000) return 1;
+    return 2;
+  endfunction
+
+  function automatic void poly_coef(input int slot, input bit vertical, input int phase,
+                                    output int coef[]);
+    afl_slot_cfg_t s;
+    afl_filter_len_e length;
+    int taps;
+    s = cfg.cfg.slot[slot];
+    length = vertical ? s.sclr.length_y : s.sclr.length_x;
+    taps = taps_of(length);
+    coef = new[taps];
+    if (cfg.cfg.filter.coef_override) begin
+      for (int k = 0; k < taps; k++) coef[k] = scaler_table[slot][32*int'(vertical)+phase][k];
+    end else if (taps == 2) begin
+      coef[0] = 256 - 8 * phase;
+      coef[1] = 8 * phase;
+    end else if (taps == 5) begin
+      int band;
+      band = band_of(vertical ? s.step_y : s.step_x);
+      for (int k = 0; k < 5; k++) coef[k] = default_5tap[band][phase][k];
+    end else begin
+      coef[0] = 256;
+    end
+  endfunction
+
+  function automatic void ldc_coef(input int phase, output int coef[]);
+    coef = new[4];
+    for (int k = 0; k < 4; k++) begin
+      if (phase <= 16) coef[k] = s10(cfg.cfg.filter.ldc_coeff[4*phase+k]);
+      else coef[k] = s10(cfg.cfg.filter.ldc_coeff[4*(32-phase)+3-k]);
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Lane model
+  // -------------------------------------------------------------------------
+  typedef logic [19:0] block_t[Block][Block];
+
+  function automatic logic [19:0] clamp(input logic [19:0] word, input int slot);
+    longint v;
+    longint low;
+    longint high;
+    v = code_of(word);
+    low = cfg.cfg.slot[slot].ctrl.pxlg_clamp_mode ? 0 : -98303;
+    high = cfg.cfg.slot[slot].ctrl.pxlg_clamp_mode ? 65535 : 163837;
+    if (v < low) return 20'(low);
+    if (v > high) return 20'(high);
+    return word;
+  endfunction
+
+  function automatic logic [19:0] separable(input block_t b, input int cx[], input int cy[],
+                                            input bit fp16);
+    logic [19:0] h[];
+    h = new[cy.size()];
+    for (int r = 0; r < cy.size(); r++) begin
+      logic [19:0] row[];
+      row = new[cx.size()];
+      for (int k = 0; k < cx.size(); k++) row[k] = b[r][k];
+      h[r] = cx.size() == 1 ? row[0] : tap_sum(row, cx, fp16);
+    end
+    return cy.size() == 1 ? h[0] : tap_sum(h, cy, fp16);
+  endfunction
+
+  function automatic logic [19:0] convolve(input block_t b, input int comp, input bit fp16);
+    afl_conv_cfg_t cc;
+    int kernel[6];
+    int coef[Block][Block];
+    longint sum;
+    longint gain;
+    bit enhance;
+    longint low;
+    longint high;
+    int size;
+    cc = cfg.cfg.filter.conv;
+    for (int i = 0; i < 6; i++) kernel[i] = s10(cfg.cfg.filter.conv_coeff[i]);
+    for (int r = 0; r < Block; r++) begin
+      for (int c = 0; c < Block; c++) begin
+        int a;
+        int d;
+        const int Index[3][3] = '{'{0, 1, 3}, '{1, 2, 4}, '{3, 4, 5}};
+        a = c < 2 ? 2 - c : c - 2;
+        d = r < 2 ? 2 - r : r - 2;
+        coef[r][c] = kernel[Index[a][d]];
+      end
+    end
+    enhance = comp < 3 && cc.edge_enhance_en[comp%3];
+    sum = 0;
+    if (!fp16) begin
+      longint g;
+      longint delta;
+      for (int r = 0; r < Block; r++)
+      for (int c = 0; c < Block; c++) sum += longint'(coef[r][c]) * code_of(b[r][c]);
+      g = code_of(
+          sat20(
+              (longint'(cc.adjust_factor) * sum + (longint'(1) << (7 + cc.log2_coeff_sum)))
+                        >>> (8 + cc.log2_coeff_sum))
+      );
+      if (!enhance) return 20'(g);
+      low  = longint'(cc.thresh_low) * 16;
+      high = longint'(cc.thresh_high) * 16;
+      if ((g < 0 ? -g : g) < low) delta = 0;
+      else if (cc.thresh_high != 0 && g > high) delta = high;
+      else if (cc.thresh_high != 0 && g < -high) delta = -high;
+      else delta = g;
+      return sat20(code_of(b[2][2]) + delta);
+    end else begin
+      sum_class_t cl;
+      longint x;
+      int shift;
+      cl = '{default: 0};
+      if (enhance) classify(b[2][2][15:0], 1, cl);
+      for (int r = 0; r < Block; r++)
+      for (int c = 0; c < Block; c++) classify(b[r][c][15:0], coef[r][c], cl);
+      if (!cl.any) return 20'h0;
+      if (cl.nan || cl.pos_inf || cl.neg_inf) return {4'h0, special_of(cl)};
+      for (int r = 0; r < Block; r++)
+      for (int c = 0; c < Block; c++)
+      if (coef[r][c] != 0) sum += longint'(coef[r][c]) * aligned(b[r][c][15:0], cl.exponent);
+      gain = longint'(cc.adjust_factor) * sum;
+      x = gain;
+      if (enhance) begin
+        longint delta;
+        shift = 33 + int'(cc.log2_coeff_sum) - cl.exponent;
+        low   = longint'(cc.thresh_low) << shift;
+        high  = longint'(cc.thresh_high) << shift;
+        if ((gain < 0 ? -gain : gain) < low) delta = 0;
+        else if (cc.thresh_high != 0 && gain > high) delta = high;
+        else if (cc.thresh_high != 0 && gain < -high) delta = -high;
+        else delta = gain;
+        x = (aligned(b[2][2][15:0], cl.exponent) <<< (16 + cc.log2_coeff_sum)) + delta;
+      end
+      size = cl.exponent - 45 - int'(cc.log2_coeff_sum);
+      return {4'h0, to_fp16(x, size)};
+    end
+  endfunction
+
+  function automatic afl_src_pixel_t lane_model(input afl_fp_comp_t item, input int lane);
+    afl_src_rec_t rec;
+    afl_slot_cfg_t s;
+    int slot;
+    bit fp16;
+    int cx[];
+    int cy[];
+    int near_col;
+    int near_row;
+    afl_src_pixel_t out;
+    rec  = afl_src_rec_t'(item.rec);
+    slot = int'(item.slot);
+    s    = cfg.cfg.slot[slot];
+    fp16 = s.fmt.pixel_format == FMT_FP16_RGBA;
+    case (s.ctrl.filter_mode)
+      FILTER_LDC: begin
+        ldc_coef(int'(rec.plan.phase_x[lane]), cx);
+        ldc_coef(int'(rec.plan.phase_y[lane]), cy);
+        near_col = 1 + int'(rec.plan.phase_x[lane][4]);
+        near_row = 1 + int'(rec.plan.phase_y[lane][4]);
+      end
+      FILTER_CONV2D: begin
+        near_col = 2;
+        near_row = 2;
+      end
+      default: begin
+        poly_coef(slot, 0, int'(rec.plan.phase_x[lane]), cx);
+        poly_coef(slot, 1, int'(rec.plan.phase_y[lane]), cy);
+        near_col = cx.size() == 5 ? 2 + int'(rec.plan.phase_x[lane][4])
+            : cx.size() == 2 ? int'(rec.plan.phase_x[lane][4]) : 0;
+        near_row = cy.size() == 5 ? 2 + int'(rec.plan.phase_y[lane][4])
+            : cy.size() == 2 ? int'(rec.plan.phase_y[lane][4]) : 0;
+      end
+    endcase
+    for (int comp = 0; comp < 4; comp++) begin
+      block_t b;
+      logic [19:0] value;
+      for (int r = 0; r < Block; r++) begin
+        for (int c = 0; c < Block; c++) begin
+          int row;
+          int col;
+          row = int'(rec.plan.row[lane]) + r;
+          col = int'(rec.plan.col[lane]) + c;
+          b[r][c] = row < FP_ROWS && col < FP_COLS ? item.pixel[FP_COLS*row+col][comp] : 20'h0;
+        end
+      end
+      if (s.ctrl.filter_bypass) value = b[near_row][near_col];
+      else if (s.ctrl.filter_mode == FILTER_CONV2D) value = convolve(b, comp, fp16);
+      else value = separable(b, cx, cy, fp16);
+      out[comp] = fp16 ? value : clamp(value, slot);
+    end
+    return out;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Stimulus
+  // -------------------------------------------------------------------------
+  function automatic logic [15:0] random_fp16(input int range_kind);
+    int pick;
+    logic [4:0] e;
+    pick = $urandom_range(0, 99);
+    if (pick < 2) return {1'($urandom()), 5'h1F, 10'h0};
+    if (pick < 4) return {1'($urandom()), 5'h1F, 10'($urandom_range(1, 1023))};
+    if (pick < 6) return {1'($urandom()), 15'h0};
+    case (range_kind)
+      0: e = 5'($urandom_range(0, 30));
+      1: e = 5'($urandom_range(26, 30));
+      2: e = 5'($urandom_range(0, 3));
+      default: e = 5'($urandom_range(12, 16));
+    endcase
+    return {1'($urandom()), e, 10'($urandom())};
+  endfunction
+
+  function automatic logic [19:0] random_code(input int range_kind);
+    if (range_kind == 1) return 20'($urandom());
+    if (range_kind == 2) return 20'($urandom_range(0, 300));
+    return 20'($urandom_range(0, 65535));
+  endfunction
+
+  task automatic configure();
+    afl_desc_t desc;
+    desc = afl_desc_t'(0);
+    desc.filter.coef_override = 1'($urandom());
+    for (int k = 0; k < 68; k++) desc.filter.ldc_coeff[k] = 16'($signed(10'($urandom())));
+    for (int k = 0; k < 6; k++)
+      desc.filter.conv_coeff[k] = 16'($signed(10'($urandom_range(0, 40) - 12)));
+    desc.filter.conv.adjust_factor = 9'($urandom_range(0, 511));
+    desc.filter.conv.log2_coeff_sum = 4'($urandom_range(0, 15));
+    desc.filter.conv.edge_enhance_en = 3'($urandom());
+    desc.filter.conv.thresh_low = 12'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 400));
+    desc.filter.conv.thresh_high = 12'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 4095));
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      afl_slot_cfg_t s;
+      int mode;
+      s = desc.slot[slot];
+      s.ctrl.enable = 1'b1;
+      s.fmt.pixel_format = $urandom_range(0, 1) ? FMT_FP16_RGBA : FMT_A8R8G8B8;
+      s.ctrl.filter_bypass = $urandom_range(0, 9) == 0;
+      s.ctrl.pxlg_clamp_mode = 1'($urandom());
+      mode = $urandom_range(0, 3);
+      if (mode == 2) begin
+        s.ctrl.geo_mode = GEO_IPT;
+        s.ctrl.filter_mode = FILTER_LDC;
+        s.sclr.length_x = FILTER_5TAP;
+        s.sclr.length_y = FILTER_5TAP;
+      end else if (mode == 3) begin
+        s.ctrl.geo_mode = GEO_SCALE;
+        s.ctrl.filter_mode = FILTER_CONV2D;
+        s.sclr.length_x = FILTER_5TAP;
+        s.sclr.length_y = FILTER_5TAP;
+        s.step_x = 32'h10000;
+        s.step_y = 32'h10000;
+      end else begin
+        s.ctrl.geo_mode = GEO_SCALE;
+        s.ctrl.filter_mode = FILTER_POLYPHASE;
+        s.sclr.length_x = afl_filter_len_e'($urandom_range(0, 2));
+        s.sclr.length_y = afl_filter_len_e'($urandom_range(0, 2));
+        s.step_x = $urandom_range(1, 'h40000);
+        s.step_y = $urandom_range(1, 'h40000);
+      end
+      desc.slot[slot] = s;
+    end
+    cfg.cfg = desc;
+  endtask
+
+  // Override tables over the table bus, four words per row
+  task automatic load_tables();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      for (int row = 0; row < 64; row++) begin
+        for (int word = 0; word < 3; word++) begin
+          logic [63:0] data;
+          data = '0;
+          for (int k = 0; k < 4; k++) begin
+            int tap;
+            tap = 4 * word + k;
+            if (tap < 10) begin
+              int value;
+              value = $urandom_range(0, 4) == 0 ? $urandom_range(0, 1023) - 512 :
+                  $urandom_range(0, 300) - 40;
+              scaler_table[slot][row][tap] = value;
+              data[16*k+:16] = 16'(value);
+            end
+          end
+          @(negedge clk);
+          tbl.valid = 1'b1;
+          tbl.table_id = TABLE_SCALER;
+          tbl.slot = SLOT_W'(slot);
+          tbl.header = 1'b0;
+          tbl.index = TABLE_INDEX_W'(4 * row + word);
+          tbl.data = data;
+        end
+      end
+    end
+    @(negedge clk);
+    tbl.valid = 1'b0;
+  endtask
+
+  // Lane blocks that fit the footprint for the slot's mode
+  function automatic void place(input int slot, output int col, output int row);
+    afl_slot_cfg_t s;
+    int width;
+    int height;
+    s = cfg.cfg.slot[slot];
+    if (s.ctrl.filter_mode == FILTER_LDC) begin
+      width  = 4;
+      height = 4;
+    end else if (s.ctrl.filter_mode == FILTER_CONV2D) begin
+      width  = 5;
+      height = 5;
+    end else begin
+      width  = taps_of(s.sclr.length_x);
+      height = taps_of(s.sclr.length_y);
+    end
+    col = $urandom_range(0, FP_COLS - width);
+    row = $urandom_range(0, FP_ROWS - height);
+  endfunction
+
+  // One quad as one to three requests, with its expected output
+  task automatic make_quad(output afl_fp_comp_t items[$]);
+    afl_quad_t quad;
+    afl_src_quad_t want;
+    afl_fp_comp_t item;
+    afl_src_rec_t rec;
+    int slot;
+    int parts;
+    int range_kind;
+    bit nofetch;
+    logic [PPC-1:0] served;
+    logic [PPC-1:0] part_of[PPC];
+    string key;
+
+    slot = $urandom_range(0, NUM_SLOTS - 1);
+    nofetch = $urandom_range(0, 19) == 0;
+    range_kind = $urandom_range(0, 3);
+    quad = '0;
+    quad.tile_x = 16'(64 * $urandom_range(0, 60));
+    quad.tile_y = 16'(32 * $urandom_range(0, 60));
+    quad.tile_box = '{
+        x0: quad.tile_x,
+        y0: quad.tile_y,
+        x1: quad.tile_x + 16'(64),
+        y1: quad.tile_y + 16'(32)
+    };
+    quad.x = quad.tile_x + 16'(PPC * $urandom_range(0, 64 / PPC - 1));
+    quad.y = quad.tile_y + 16'($urandom_range(0, 31));
+    quad.lanes = nofetch ? '0 : PPC'($urandom());
+    quad.fill = quad.lanes & PPC'($urandom_range(0, 3) == 0 ? $urandom() : 0);
+    quad.slot = SLOT_W'(slot);
+    quad.pass_end = 1'($urandom());
+    quad.background = nofetch;
+    served = quad.lanes & ~quad.fill;
+    parts = nofetch ? 1 : $urandom_range(1, PPC < 3 ? PPC : 3);
+    for (int p = 0; p < PPC; p++) part_of[p] = '0;
+    for (int lane = 0; lane < PPC; lane++) begin
+      if (served[lane]) part_of[$urandom_range(0, parts-1)][lane] = 1'b1;
+    end
+
+    want = '0;
+    want.quad = quad;
+    key = $sformatf(
+        "%s%s",
+        cfg.cfg.slot[slot].fmt.pixel_format == FMT_FP16_RGBA ? "fp16 " : "code ",
+        cfg.cfg.slot[slot].ctrl.filter_bypass ? "bypass" :
+                    cfg.cfg.slot[slot].ctrl.filter_mode == FILTER_LDC ? "ldc" :
+                    cfg.cfg.slot[slot].ctrl.filter_mode == FILTER_CONV2D ? "conv" :
+                    $sformatf(
+            "poly %0dx%0d",
+            taps_of(
+                cfg.cfg.slot[slot].sclr.length_x
+            ),
+            taps_of(
+                cfg.cfg.slot[slot].sclr.length_y
+            )
+        )
+    );
+    seen_mode[key]++;
+
+    for (int p = 0; p < parts; p++) begin
+      afl_quad_t part_quad;
+      int shared_phase;
+      part_quad = quad;
+      part_quad.pass_end = p == parts - 1 ? quad.pass_end : 1'b0;
+      rec = '0;
+      rec.dest = dest_pack(part_quad);
+      rec.plan.part_last = p == parts - 1;
+      rec.plan.part_lanes = part_of[p];
+      rec.plan.warp = cfg.cfg.slot[slot].ctrl.filter_mode == FILTER_LDC;
+      rec.plan.transpose = !rec.plan.warp && $urandom_range(0, 3) == 0;
+      shared_phase = $urandom_range(0, 31);
+      for (int lane = 0; lane < PPC; lane++) begin
+        int col;
+        int row;
+        place(slot, col, row);
+        rec.plan.col[lane] = FP_COL_W'(col);
+        rec.plan.row[lane] = FP_ROW_W'(row);
+        rec.plan.phase_x[lane] = PHASE_W'($urandom());
+        rec.plan.phase_y[lane] = PHASE_W'($urandom());
+      end
+      // Scale quads share the phase of one axis across their lanes, and lanes
+      // outside the request carry zeros
+      for (int lane = 0; lane < PPC; lane++) begin
+        if (!part_of[p][lane]) begin
+          rec.plan.col[lane] = '0;
+          rec.plan.row[lane] = '0;
+          rec.plan.phase_x[lane] = '0;
+          rec.plan.phase_y[lane] = '0;
+        end else if (!rec.plan.warp && shared_phase >= 0) begin
+          if (rec.plan.transpose) rec.plan.phase_x[lane] = PHASE_W'(shared_phase);
+          else rec.plan.phase_y[lane] = PHASE_W'(shared_phase);
+        end
+      end
+      item = '0;
+      item.nofetch = nofetch;
+      item.slot = SLOT_W'(slot);
+      item.rec = rec;
+      for (int px = 0; px < FP_PIXELS; px++) begin
+        for (int comp = 0; comp < 4; comp++) begin
+          if (cfg.cfg.slot[slot].fmt.pixel_format == FMT_FP16_RGBA) begin
+            item.pixel[px][comp] = {4'h0, random_fp16(range_kind)};
+          end else begin
+            item.pixel[px][comp] = random_code(range_kind);
+          end
+        end
+      end
+      if (!nofetch) begin
+        for (int lane = 0; lane < PPC; lane++) begin
+          if (part_of[p][lane]) want.pixel[lane] = lane_model(item, lane);
+        end
+      end
+      items.push_back(item);
+    end
+    expected.push_back(want);
+  endtask
+
+  // Defaults from the specification's tables
+  task automatic read_defaults();
+    int file;
+    int table_index;
+    string line;
+    file = $fopen(DefaultTables, "r");
+    if (file == 0) $fatal(1, "cannot open %s", DefaultTables);
+    table_index = -1;
+    while (!$feof(
+        file
+    )) begin
+      int phase;
+      int c[10];
+      int count;
+      void'($fgets(line, file));
+      if (line.len() > 8 && line.substr(0, 8) == ".. table:") begin
+        table_index++;
+        continue;
+      end
+      count = $sscanf(line, "%d %d %d %d %d %d", phase, c[0], c[1], c[2], c[3], c[4]);
+      if (table_index >= 0 && table_index < 3 && count == 6) begin
+        for (int k = 0; k < 5; k++) default_5tap[table_index][phase][k] = c[k];
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Checking
+  // -------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && quad_s.valid && quad_s.ready) begin
+      checked++;
+      if (expected.size() == 0) begin
+        errors++;
+        $error("resampler: quad with nothing expected");
+      end else begin
+        afl_src_quad_t want;
+        want = expected.pop_front();
+        if (quad_s.data !== want) begin
+          errors++;
+          if (errors < 10) begin
+            $error("resampler: quad %0d slot %0d\n got  %p\n want %p", checked, want.quad.slot,
+                   quad_s.data.pixel, want.pixel);
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    quad_s.ready = $urandom_range(0, 99) < out_rate;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+  end
+
+  task automatic run_job(output int cycles, output int outputs);
+    int start_checked;
+    int start_cycle;
+    configure();
+    load_tables();
+    start_checked = checked;
+    start_cycle   = cycle;
+    @(negedge clk);
+    for (int count = 0; count < QuadsPerJob; count++) begin
+      afl_fp_comp_t items[$];
+      make_quad(items);
+      foreach (items[k]) begin
+        while ($urandom_range(
+            0, 99
+        ) >= in_rate) begin
+          comp_s.valid = 1'b0;
+          @(negedge clk);
+        end
+        comp_s.valid = 1'b1;
+        comp_s.data  = items[k];
+        @(posedge clk);
+        while (!comp_s.ready) @(posedge clk);
+        @(negedge clk);
+      end
+    end
+    comp_s.valid = 1'b0;
+    while (expected.size() != 0) @(posedge clk);
+    cycles  = cycle - start_cycle;
+    outputs = checked - start_checked;
+    repeat (4) @(posedge clk);
+  endtask
+
+  initial begin
+    repeat (TimeoutCycles) @(posedge clk);
+    $fatal(1, "tb_afl_resampler: watchdog expired");
+  end
+
+  initial begin
+    errors = 0;
+    checked = 0;
+    cycle = 0;
+    in_rate = 100;
+    out_rate = 100;
+    comp_s.valid = 1'b0;
+    comp_s.data = '0;
+    tbl.valid = 1'b0;
+    tbl.table_id = TABLE_SCALER;
+    tbl.slot = '0;
+    tbl.header = 1'b0;
+    tbl.index = '0;
+    tbl.data = '0;
+    cfg.cfg = afl_desc_t'(0);
+    cfg.job_start = 1'b0;
+    cfg.job_active = 1'b0;
+    cfg.stop = 1'b0;
+    cfg.surface_id = '0;
+    read_defaults();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    for (int job = 0; job < Jobs; job++) begin
+      int cycles;
+      int outputs;
+      in_rate  = job == 0 ? 100 : $urandom_range(20, 100);
+      out_rate = job == 0 ? 100 : $urandom_range(20, 100);
+      run_job(cycles, outputs);
+      if (job == 0) $display("resampler: %0d quads in %0d cycles at full rate", outputs, cycles);
+    end
+
+    foreach (seen_mode[key]) $display("resampler: %0d quads %s", seen_mode[key], key);
+    if (errors != 0) $fatal(1, "tb_afl_resampler: %0d errors", errors);
+    $display("resampler: %0d quads checked", checked);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
