@@ -165,13 +165,65 @@ ARGB8 orders, A2R10G10B10 and FP16 RGBA, widens them by MSB replication or
 zero padding and applies the FP16 special-value mode. ``afl_cups`` is the
 chroma upsampler stage, in bypass for single-plane formats.
 
-``afl_resampler`` has the horizontal filter (``afl_rsmp_hfilt``), the strip
-buffer (``afl_rsmp_strip``, 12 rows through ``afl_ram_1r1w``), the vertical
-filter (``afl_rsmp_vfilt``) and the coefficient store (``afl_rsmp_coef``).
-The 1-tap path is built; the multi-tap filters and the strip buffer's
-vertical use are not. A tile row spans up to TILE_W/PPC + 1 quads when the
-target's left edge is not a multiple of PPC, so the strip rows are 17 quads
-deep.
+``afl_resampler`` filters every lane from a tap block of at most 5x5 that
+the geometry engine places inside the request's footprint. A quad whose
+blocks do not all fit one 8x5 footprint comes as several requests, each
+serving some of its lanes (``part_lanes``), and the resampler gathers the
+lanes and emits the quad after the request marked ``part_last``. Lanes that
+no request serves leave as zero. The whole unit moves as one pipeline of 20
+stages that advances when the output skid buffer has room, so it takes one
+request per clock.
+
+``afl_rsmp_setup`` spends two stages per request. It reads the slot's
+fields, looks up the coefficients of every lane and cuts each lane's block
+out of the footprint. Coefficients come from the default sets (the constant
+table ``afl_rsmp_coef_pkg``, written by ``sw/rsmp_coef.py``), from the
+slot's override table in ``afl_rsmp_coef``, from the LDC table in the
+descriptor or from the convolution kernel, which gives each block row its
+own coefficients. In scale mode all lanes of a quad share the phase of one
+axis (the vertical one, or the horizontal one when transposed), so the
+override store has PPC + 1 copies: one per lane for the lane's own axis and
+one for the shared axis, addressed with the phase of the first served lane.
+We keep only the first five coefficients of a table row, which is all a
+block uses.
+
+``afl_rsmp_block`` is the filter of one component of one lane, so the large
+build has sixteen of them. Its first stage finds the largest exponent and
+the special values of each block row and of the whole block. Each row then
+goes through ``afl_rsmp_dot`` (align, multiply, a three-level adder tree)
+and ``afl_rsmp_round``. For separable filters the row results are rounded
+to 20-bit words and run through one more dot and rounding down the column.
+For the convolution all rows are aligned to the block's exponent, their
+exact sums are added, scaled by the adjust factor and rounded once, and the
+edge enhancement works on the exact gain for FP16 sources and on the
+rounded code for fixed-point ones. The last stage picks the separable,
+convolution or bypass result and applies the output clamp.
+
+Block floating point keeps the multipliers at 20 x 10 bits: an FP16 tap
+aligned to its sum's exponent is an 11-bit mantissa with four guard bits
+and a sign, which fits the same signed 20-bit operand as a fixed-point
+code. Sums of five products are 33 bits, and the rounding stage takes up
+to 48 bits so the enhanced convolution value needs no second rounding.
+Every add, multiply, exponent compare and shift has a stage of its own.
+
+The cost is the price of filtering every lane from its own block: 480
+multipliers of 20 x 10 bits in the large build (25 for the rows and 5 for
+the column per lane and component). A strip-buffer path, in which the
+horizontal results of a source row are kept and shared by the destination
+rows below, would need far fewer. It is also the only way to reach the
+10-tap filters, whose ten columns or rows never fit one footprint, and it
+is not built. When it is, its buffer is twelve ``afl_ram_1r1w`` rows of
+17 quads of 320 bits (four 20-bit components per pixel), which the RAM
+wrapper tiles from seven ``fakeregfile_32x46`` macros per row, 84 in all.
+That is the smallest area of the organizations that give every row its
+own read port, which the vertical filter needs because it reads up to ten
+rows per clock.
+
+Scale-mode rates follow from the requests per quad. At four pixels per
+clock a quad's blocks span 3 steps plus the taps, so 1:1 and upscales fit
+one request with 1-, 2- and 5-tap filters, 2:1 fits one request with
+1- and 2-tap filters and two with 5 taps, and 4:1 needs two requests with
+1 and 2 taps.
 
 Input color
 -----------
@@ -245,7 +297,7 @@ RAM                             organization                     bits
 =============================== ================================ ==========
 surface cache data              16 banks x 128 x 256, one port   512 K
 cache latency FIFO              256 x 493, 1R1W                  126 K
-resampler strip buffer          12 rows x 17 x 256, 1R1W         52 K
+scaler coefficient copies      5 x 512 x (40 + 10), 1R1W        128 K
 tile accumulators               2 x 4 lanes x 512 x 80, 1R1W     320 K
 read DMA half-word store        128 x 129, 1R1W (small build)    16 K
 =============================== ================================ ==========
