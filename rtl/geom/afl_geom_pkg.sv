@@ -3,6 +3,38 @@ package afl_geom_pkg;
   import afl_pkg::*;
   import afl_src_pkg::*;
 
+  // Perspective: exact U, V and W, projected positions (S16.16) and latency
+  localparam int unsigned PERSP_W = 49;
+  localparam int unsigned PROJ_W = 33;
+  localparam int unsigned PERSP_LATENCY = 20;
+
+  // Mesh: point indices, row slots of the point buffer, map and interpolation latencies
+  localparam int unsigned MESH_INDEX_W = COORD_W;
+  localparam int unsigned MESH_WEIGHT_W = 7;
+  localparam int unsigned MESH_SLOTS = 20;
+  localparam int unsigned MESH_SLOT_W = $clog2(MESH_SLOTS);
+  localparam int unsigned MESH_ROW_WORDS = 17;
+  localparam int unsigned MESH_MAP_LATENCY = 6;
+  localparam int unsigned MESH_LATENCY = 10;
+
+  localparam int unsigned MESH_BANK_ADDR_W = $clog2(MESH_SLOTS / 2 * (MESH_ROW_WORDS / 2 + 1));
+
+  typedef logic [MESH_INDEX_W-1:0] afl_mesh_index_t;
+
+  // Rows of one mesh pass in the point buffer
+  typedef struct packed {
+    logic [MESH_SLOT_W-1:0] base;        // slot of the first row
+    afl_mesh_index_t        first_row;
+    afl_mesh_index_t        first_word;  // first 32-byte word of every row
+  } afl_mesh_plan_t;
+
+  // Where one destination offset falls in the mesh along one axis
+  typedef struct packed {
+    afl_mesh_index_t          index;   // point column or row
+    logic [MESH_WEIGHT_W-1:0] weight;  // offset in the cell
+    logic [2:0]               space;   // log2 of the cell size
+  } afl_mesh_pos_t;
+
   // Walk of one pass, from the setup pipeline to the walker
   typedef struct packed {
     afl_pass_t          pass;
@@ -35,5 +67,48 @@ package afl_geom_pkg;
     afl_pos_t [PPC-1:0] lane_dx;
     afl_pos_t [PPC-1:0] lane_dy;
   } afl_geom_item_t;
+
+  // A walked quad with the source position of every lane, from the warp
+  // stage to the footprint stages. Warp lanes hold the sample point
+  // (Pu - 0.5, Pv - 0.5); invalid lanes have no position.
+  typedef struct packed {
+    afl_geom_quad_t     quad;
+    afl_pos_t [PPC-1:0] pos_x;
+    afl_pos_t [PPC-1:0] pos_y;
+    logic [PPC-1:0]     invalid;
+  } afl_geom_lanes_t;
+
+  typedef logic signed [POS_INT_W-1:0] afl_tap_t;
+
+  // A quad's taps, from the footprint stages to the request split
+  typedef struct packed {
+    afl_geom_quad_t              quad;
+    logic                        warp;
+    logic                        whole;      // one request, window at the smallest tap
+    logic [3:0]                  block_x;    // taps per lane
+    logic [3:0]                  block_y;
+    logic [PPC-1:0]              lanes;
+    logic [PPC-1:0]              fill;
+    afl_tap_t [PPC-1:0]          tap_x;      // first tap, clamped unless whole
+    afl_tap_t [PPC-1:0]          tap_y;
+    logic [PPC-1:0][PHASE_W-1:0] phase_x;
+    logic [PPC-1:0][PHASE_W-1:0] phase_y;
+    logic                        transpose;
+    afl_box_t                    clamp;      // source box
+    afl_tap_t                    window_x;   // window and tap span when whole
+    afl_tap_t                    window_y;
+    afl_tap_t                    span_x;
+    afl_tap_t                    span_y;
+  } afl_geom_taps_t;
+
+  // Pairwise tap relations of a quad, [a][b] compares lane b with lane a
+  typedef struct packed {
+    logic [PPC-1:0][PPC-1:0]      x_le;    // x(a) <= x(b)
+    logic [PPC-1:0][PPC-1:0]      x_near;  // both blocks fit in the footprint's width
+    logic [PPC-1:0][PPC-1:0][2:0] x_diff;  // x(b) - x(a), low bits
+    logic [PPC-1:0][PPC-1:0]      y_le;
+    logic [PPC-1:0][PPC-1:0]      y_near;
+    logic [PPC-1:0][PPC-1:0][2:0] y_diff;
+  } afl_geom_pairs_t;
 
 endpackage
