@@ -652,7 +652,7 @@ with c0 to c5 from ``GeoFilterCoeff2D``. With S = sum C P over the 25 taps,
 F = ``FilterAdjustFactor`` (256 means 1.0) and L = ``Log2CoeffSum``, a
 fixed-point component becomes g = floor((F S + 2^(7 + L)) / 2^(8 + L)),
 saturated to 20 bits. For an FP16 source S is the block floating point sum of
-step 5 above and g is F S 2^(E - 45 - L) rounded once to FP16.
+step 5 above and g is F S 2^(E - 37 - L) rounded once to FP16.
 
 Bit c of ``EdgeEnhanceEn`` turns component c (0 R or V, 1 G or Y, 2 B or U)
 into edge enhancement, which adds a cored and limited g to the center pixel P:
