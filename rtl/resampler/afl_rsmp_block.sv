@@ -357,7 +357,7 @@ module afl_rsmp_block
       .out   ({control_10, block_class_10, center_aligned_10, center_10})
   );
 
-  // Stage 11: FP16 coring and limit, thresholds scaled to the sum's exponent
+  // Stage 11: FP16 coring and limit in the finer units
   logic signed [ThreshCompareW-1:0] gain_wide_10;
   logic [ThreshCompareW-1:0] gain_magnitude_10;
   logic [ThreshCompareW-1:0] low_10;
@@ -373,9 +373,10 @@ module afl_rsmp_block
   code_t center_aligned_11;
   afl_comp_t center_11;
 
-  assign gain_wide_10 = ThreshCompareW'(gain_10);
+  assign gain_wide_10 = ThreshCompareW'(gain_10) <<< FINE_BITS;
   assign gain_magnitude_10 = gain_10 < 0 ? ThreshCompareW'(-gain_wide_10) : ThreshCompareW'(gain_wide_10);
-  assign thresh_shift_10 = 7'd33 + 7'(control_10.log2_sum) - 7'(block_class_10.exponent);
+  assign thresh_shift_10 = 7'(FINE_THRESH_BIAS) + 7'(control_10.log2_sum)
+      - 7'(block_class_10.exponent);
   assign low_10 = ThreshCompareW'(control_10.thresh_low) << thresh_shift_10;
   assign high_10 = ThreshCompareW'(control_10.thresh_high) << thresh_shift_10;
 
@@ -398,14 +399,17 @@ module afl_rsmp_block
 
   // Stage 12: value to round
   wide_t conv_value_12;
+  logic fine_12;
   control_t control_12;
   tap_class_t block_class_12;
   afl_comp_t center_12;
 
   always_ff @(posedge clk) begin
     if (enable) begin
+      fine_12 <= control_11.fp16 && control_11.edge_enhance;
       if (control_11.fp16 && control_11.edge_enhance) begin
-        conv_value_12 <= (wide_t'(center_aligned_11) <<< (5'd16 + 5'(control_11.log2_sum)))
+        conv_value_12 <= (wide_t'(center_aligned_11) <<< (5'(FINE_CENTER_SHIFT)
+                                                          + 5'(control_11.log2_sum)))
             + wide_t'(delta_11);
       end else begin
         conv_value_12 <= wide_t'(gain_11);
@@ -427,8 +431,8 @@ module afl_rsmp_block
       .fp16(control_12.fp16),
       .value(conv_value_12),
       .shift(5'(SEP_SHIFT) + 5'(control_12.log2_sum)),
-      .scale  (scale_t'(block_class_12.exponent) - scale_t'(CONV_SCALE_BIAS)
-               - scale_t'(control_12.log2_sum)),
+      .scale(scale_t'(block_class_12.exponent) - scale_t'(SEP_SCALE_BIAS)
+             - scale_t'(control_12.log2_sum) - (fine_12 ? scale_t'(FINE_BITS) : scale_t'(0))),
       .special(block_class_12.special),
       .result(conv_result_14)
   );

@@ -19,10 +19,14 @@ package afl_rsmp_pkg;
   localparam int unsigned SCALE_W = 8;
   localparam int unsigned THRESH_W = 12;
 
-  // Separable sums are S 2^(E - 37), convolution sums F S 2^(E - 45 - L)
+  // Separable sums are S 2^(E - 37) and convolution gains F S 2^(E - 37 - L).
+  // Enhanced FP16 sums are kept 2^5 finer, where thresholds of
+  // T 2^(30 + L - E) and the center A 2^(13 + L) are whole numbers.
   localparam int unsigned SEP_SCALE_BIAS = 37;
-  localparam int unsigned CONV_SCALE_BIAS = 45;
   localparam int unsigned SEP_SHIFT = 8;
+  localparam int unsigned FINE_BITS = 5;
+  localparam int unsigned FINE_THRESH_BIAS = 30;
+  localparam int unsigned FINE_CENTER_SHIFT = 13;
 
   localparam logic [FP16_W-1:0] FP16_QNAN = 16'h7E00;
   localparam logic [FP16_W-1:0] FP16_POS_INF = 16'h7C00;

@@ -292,18 +292,22 @@ module tb_afl_resampler;
       if (coef[r][c] != 0) sum += longint'(coef[r][c]) * aligned(b[r][c][15:0], cl.exponent);
       gain = longint'(cc.adjust_factor) * sum;
       x = gain;
+      size = cl.exponent - 37 - int'(cc.log2_coeff_sum);
       if (enhance) begin
+        // Exact in units of 2^(size - 5), where the gain, T / 4096 and the center are whole
         longint delta;
-        shift = 33 + int'(cc.log2_coeff_sum) - cl.exponent;
+        longint fine;
+        fine  = gain * 32;
+        shift = 30 + int'(cc.log2_coeff_sum) - cl.exponent;
         low   = longint'(cc.thresh_low) << shift;
         high  = longint'(cc.thresh_high) << shift;
-        if ((gain < 0 ? -gain : gain) < low) delta = 0;
-        else if (cc.thresh_high != 0 && gain > high) delta = high;
-        else if (cc.thresh_high != 0 && gain < -high) delta = -high;
-        else delta = gain;
-        x = (aligned(b[2][2][15:0], cl.exponent) <<< (16 + cc.log2_coeff_sum)) + delta;
+        if ((fine < 0 ? -fine : fine) < low) delta = 0;
+        else if (cc.thresh_high != 0 && fine > high) delta = high;
+        else if (cc.thresh_high != 0 && fine < -high) delta = -high;
+        else delta = fine;
+        x = (aligned(b[2][2][15:0], cl.exponent) <<< (13 + cc.log2_coeff_sum)) + delta;
+        size = size - 5;
       end
-      size = cl.exponent - 45 - int'(cc.log2_coeff_sum);
       return {4'h0, to_fp16(x, size)};
     end
   endfunction
