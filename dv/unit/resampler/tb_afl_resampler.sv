@@ -39,6 +39,7 @@ module tb_afl_resampler;
   afl_src_quad_t expected[$];
   int errors;
   int checked;
+  int requests;
   int cycle;
   int in_rate;
   int out_rate;
@@ -663,14 +664,15 @@ module tb_afl_resampler;
   always @(posedge clk) begin
     cycle++;
   end
-
-  task automatic run_job(output int cycles, output int outputs);
+  task automatic run_job(output int cycles, output int outputs, output int sent);
     int start_checked;
     int start_cycle;
+    int start_requests;
     configure();
     load_tables();
     start_checked = checked;
-    start_cycle   = cycle;
+    start_requests = requests;
+    start_cycle = cycle;
     @(negedge clk);
     for (int count = 0; count < QuadsPerJob; count++) begin
       afl_fp_comp_t items[$];
@@ -686,13 +688,15 @@ module tb_afl_resampler;
         comp_s.data  = items[k];
         @(posedge clk);
         while (!comp_s.ready) @(posedge clk);
+        requests++;
         @(negedge clk);
       end
     end
     comp_s.valid = 1'b0;
     while (expected.size() != 0) @(posedge clk);
-    cycles  = cycle - start_cycle;
+    cycles = cycle - start_cycle;
     outputs = checked - start_checked;
+    sent = requests - start_requests;
     repeat (4) @(posedge clk);
   endtask
 
@@ -704,6 +708,7 @@ module tb_afl_resampler;
   initial begin
     errors = 0;
     checked = 0;
+    requests = 0;
     cycle = 0;
     in_rate = 100;
     out_rate = 100;
@@ -728,10 +733,20 @@ module tb_afl_resampler;
     for (int job = 0; job < Jobs; job++) begin
       int cycles;
       int outputs;
+      int sent;
       in_rate  = job == 0 ? 100 : $urandom_range(20, 100);
       out_rate = job == 0 ? 100 : $urandom_range(20, 100);
-      run_job(cycles, outputs);
-      if (job == 0) $display("resampler: %0d quads in %0d cycles at full rate", outputs, cycles);
+      run_job(cycles, outputs, sent);
+      // One request per clock at full rate, after the pipeline fills
+      if (job == 0) begin
+        $display("resampler: %0d quads from %0d requests in %0d cycles at full rate", outputs,
+                 sent, cycles);
+        $display("PERF resampler_requests_per_clock %0.3f", real'(sent) / real'(cycles));
+        if (cycles > sent + FillCycles) begin
+          errors++;
+          $error("%0d requests took %0d cycles at full rate", sent, cycles);
+        end
+      end
     end
 
     foreach (seen_mode[key]) $display("resampler: %0d quads %s", seen_mode[key], key);
