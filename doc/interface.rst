@@ -1180,3 +1180,21 @@ The large build sustains four pixels per clock per pass: for four
 overlapping ARGB8 layers at 1:1 on a 512x256 frame, with 200 cycles of read
 latency and read data withheld a quarter of the time, the target is at least
 3.5 pixel-layers per clock.
+
+In scale mode the resampler filters one footprint per clock. A quad takes
+one footprint when the tap blocks of all its lanes fit one 8x5 footprint,
+and otherwise as many as it needs, like a warp quad. With whole-number
+steps the large build takes these footprints per quad:
+
+====== ====== ====== ======
+step   1 tap  2 taps 5 taps
+====== ====== ====== ======
+1:1    1      1      1
+2:1    1      1      2
+4:1    2      2      4
+====== ====== ====== ======
+
+A scale pass therefore runs at 4, 2 or 1 pixels per clock on the
+resampler's side. The small build takes one footprint per quad in every
+case but 5 taps at 4:1, which takes two. Downscales read more source bytes
+per output pixel, so the source reads usually set a lower rate.
