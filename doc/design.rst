@@ -83,29 +83,159 @@ A tile with no pass gets a background pass. Passes in flight are limited to
 Geometry engine
 ---------------
 
-``afl_geom_setup`` prepares each pass in five stages: the walk bounds, the
-source position of the first quad (the only multiply per pass, split over
-two stages) and the increments per lane, quad and row.
-``afl_geom_walk`` then walks quads of PPC pixels aligned to PPC in
-composition coordinates, with U14.16 adds only, and ``afl_geom_fp`` turns a
-quad into a footprint request in four stages: lane mask (pass box and masked
-clear rectangles), lane positions, phases, first taps, fill flags, the
-window at the smallest tap and the record for the resampler.
+The engine is a chain of pipelines, each moving as one and stalling only at
+its end:
 
-The request's clamp box is the source box cut down to the span of the quad's
-taps. The cache replaces columns and rows outside it by the nearest inside,
-which gives clamping at the source edge, and it fetches only lines that the
-taps touch. Without the cut, a 1:1 quad's 8x5 window reached four rows below
-and one line to the right of what it needed, and four layers read 1.55 times
-their pixels. Every item of a pass, including background items and quads
-without lanes, flows to the blender; items that need no pixels carry
-``nofetch``.
+=================== ==========================================================
+module              job
+=================== ==========================================================
+``afl_geom_setup``  per pass: walk bounds, first scale position, increments
+``afl_geom_walk``   one quad of PPC pixels per clock in raster order
+``afl_geom_warp``   a source position for every lane (scale, matrix or mesh)
+``afl_geom_fp``     lane mask, first taps, phases and fill flags
+``afl_geom_split``  one or more footprint requests per quad, and their records
+=================== ==========================================================
+
+Setup takes five stages for the walk bounds, the source position of the first
+quad (the only multiply per pass, split over two stages) and the increments
+per lane, quad and row. The walk then needs only U14.16 adds. Every item of a
+pass, including background items and quads without lanes, flows to the
+blender; items that need no pixels carry ``nofetch``.
+
+Perspective and affine
+~~~~~~~~~~~~~~~~~~~~~~
+
+``afl_geom_persp`` evaluates the three matrix rows exactly, once per quad.
+Each 32-bit coefficient times the 18-bit half-pixel coordinate is split into
+two 16x18 products, so a quad needs twelve of them, and the other lanes add
+multiples of twice the X coefficient. Each lane then has its own divide in
+``afl_geom_persp_lane``. ``afl_recip`` finds W's leading one, looks up a
+13-bit seed in a 512-entry table (``afl_recip_seed``, a constant table
+written by ``sw/recip_seed.py``) and does one Newton step with two 12x13 and
+two 13x14 products. U and V are shifted by the exponent, saturated to 33
+bits and multiplied by the 24-bit reciprocal in four 17x12 partial products
+each. An affine slot takes the same path with the exponent forced to 31,
+which is the plain shift by 9 of the specification, and skips the multiply.
+The whole position path is 20 clocks deep and takes a quad every clock, so
+perspective and affine run at four pixels per clock.
+
+The Newton step leaves a relative error of about 2^-20 in the reciprocal, so
+a position of 4,096 pixels is off by about 1/250 pixel. The unit testbench
+``tb_afl_geom_warp`` measures it (see "Geometry accuracy" below).
+
+Sparse mesh
+~~~~~~~~~~~
+
+The mesh needs point rows ahead of the walk, so every mesh pass is also
+handed, as it enters the engine, to ``afl_geom_mesh_fetch``. That module runs
+the pass box's corners through ``afl_geom_mesh_map`` (the region search of
+the specification) to get the pass's first and last point rows and columns,
+pushes a plan (first row slot, first row, first word) for the interpolation,
+and then gives each point row the next of 20 row slots of the point buffer.
+A row is read in bursts of up to eight words that never cross 4 KB, with the
+mesh client's 16 tags used in turn. A slot is ready when all its words are
+in.
+
+The point buffer is four 1R1W banks of 90 words of 256 bits (four points per
+word), indexed by row slot parity and word parity. A slot holds 17 words,
+which is the 65 points a 64-pixel pass spans at spacing 1. Any quad needs at
+most five consecutive points from each of two consecutive rows, which lie in
+two consecutive words, so one read of each bank serves the whole quad.
+
+In ``afl_geom_warp`` the first segment maps every quad into the mesh (six
+stages), and a mesh quad may only leave it when both of its rows are ready.
+That gate is the only place the mesh can stall the walk. When a quad moves to
+a new point row, the row above is released, and the last quad of a pass
+releases the pass's last rows, so the fetch runs as far ahead as 20 slots
+allow, into the next pass. Points of weight zero are never read: at spacing
+1 on an axis the extra column or row past the pass is left out, which saves
+a one-word burst per row and a row per pass. At spacing 1 a point row lasts 16 clocks of walk,
+so the buffer holds 18 rows (288 clocks) ahead of the walk; at spacing 2^s
+it holds 2^s times as much, up to the end of the pass and into the next one.
+At spacing 1 the reads are what limits the walk, because the mesh client has
+16 tags of at most eight words each in flight, and with 200 clocks of latency
+``tb_afl_geom_warp`` measures 2.32 pixels per clock there and 3.97 at
+spacings 4 and 16, where no pass waits on the mesh at its start.
+The interpolation reads the banks, picks each lane's four points and computes
+the bilinear sum exactly in seven stages with three small multiplies (33x8,
+33x8, 43x8) per lane and axis, then floors it to 2^-16.
+
+Footprint requests
+~~~~~~~~~~~~~~~~~~
+
+``afl_geom_fp`` turns positions into first taps and phases: scale positions
+as the specification's scale rule says, warp positions rounded to the nearest
+1/32 pixel with the first of four taps one column left. First taps are
+clamped to within one block of the source box (for example
+[floor(SrcLeft) - 3, ceil(SrcRight) - 1] for the 4x4 warp block). This
+changes no sample, because the cache clamps every tap to the box, but it lets
+lanes far outside the source share a footprint.
+
+``afl_geom_split`` then cuts the quad. Each clock it takes the remaining lane
+with the leftmost block, the lanes whose blocks end within the footprint's
+eight columns of it, the topmost of those, and the ones among them whose
+blocks end within its five rows. Those lanes form one request; the quad stays
+until no lane is left, stalling the stages before it. The comparisons
+between every pair of lanes are registered the clock before, so the loop
+itself is a few gates of one-hot logic. A quad with a 10-tap axis cannot be
+cut this way and goes whole, with its window at the smallest tap, because
+its vertical taps will come from the strip buffer. At 1:1 and for upscales a
+quad is always one request, so the scale throughput is unchanged; a warp quad
+is one request for rotations up to 19 degrees at 1:1.
+
+The request's clamp box is the source box cut down to the span of the
+request's own taps. The cache replaces columns and rows outside it by the
+nearest inside, which gives clamping at the source edge, and it fetches only
+lines that the taps touch. Without the cut, a 1:1 quad's 8x5 window reached
+four rows below and one line to the right of what it needed, and four layers
+read 1.55 times their pixels.
 
 The record (``afl_src_pkg::afl_src_rec_t``, 192 bits) holds the destination
-quad in compact form and the plan for the resampler: per-lane phases and first
-tap positions in the footprint, and strip buffer control. The unpack stage
-also reads the plan, to raise FP16 warnings only for pixels under live taps.
-Warp mode (``afl_geom_warp``) has its entry points but is not built.
+quad in compact form and the plan for the resampler:
+
+================ ===============================================================
+field            meaning
+================ ===============================================================
+``warp``         the slot is in a warp mode: 4x4 taps per lane, LDC filter
+``part_lanes``   lanes filtered from this request's footprint
+``part_last``    last request of the quad; the quad leaves the resampler after it
+``col``, ``row`` first tap column and row of each lane in the footprint
+``phase_x/y``    phase of each lane, 0 to 31
+``transpose``    scale lanes run along the source Y axis
+``strip_*``      strip buffer control (not used yet)
+================ ===============================================================
+
+Every request of a quad carries the same destination part, except that
+``pass_end`` is set only on the quad's last request, and the requests of a
+quad follow each other. The unpack stage also reads the plan, to raise FP16
+warnings only for pixels under live taps.
+
+Geometry accuracy
+~~~~~~~~~~~~~~~~~
+
+``tb_afl_geom_warp`` compares every position at the output of
+``afl_geom_warp`` bit for bit with the integer steps of the interface
+specification, and measures it against the specification's formula in double
+precision (SystemVerilog ``real``). It covers a 4096x2160 destination
+through every ninth row, all 4,096 columns of each (983,040 pixels per case),
+which resolves 0.1 % many times over. The cases are two head-pose
+reprojections, a 5-degree rotation and a keystone for perspective, a 30-degree
+rotation with scaling and a small correction for affine, and barrel and
+pincushion meshes at spacings 1, 8, 32 and 128 and with 4x4 regions of mixed
+spacings. A matrix whose W reaches zero inside the frame checks invalid and
+saturated positions bit for bit and is left out of the figures. The
+testbench also checks every request's tap blocks and phases against the
+positions, and one affine case (40 degrees at 2.5:1) makes most quads split.
+The run prints one ``PERF`` line per mode and the mesh rates at 200 clocks
+of read latency. In the large build (``make test TESTS=tb_afl_geom_warp``):
+
+=========== ====================== ================ ===================
+mode        pixels within 1/64     worst error      requests per quad
+=========== ====================== ================ ===================
+perspective 100.000 %              0.0046 pixel     1.000 to 1.041
+affine      100.000 %              0.000015 pixel   1.000 to 1.960
+mesh        100.000 %              0.000015 pixel   1.000
+=========== ====================== ================ ===================
 
 Surface cache
 -------------
@@ -161,17 +291,106 @@ Unpack, chroma upsampler and resampler
 --------------------------------------
 
 ``afl_unpack_fmt`` extracts components from the footprint bytes for the four
-ARGB8 orders, A2R10G10B10 and FP16 RGBA, widens them by MSB replication or
-zero padding and applies the FP16 special-value mode. ``afl_cups`` is the
-chroma upsampler stage, in bypass for single-plane formats.
+ARGB8 orders, A2R10G10B10, FP16 RGBA and YUV luma, widens them by MSB
+replication or zero padding and applies the FP16 special-value mode.
 
-``afl_resampler`` has the horizontal filter (``afl_rsmp_hfilt``), the strip
-buffer (``afl_rsmp_strip``, 12 rows through ``afl_ram_1r1w``), the vertical
-filter (``afl_rsmp_vfilt``) and the coefficient store (``afl_rsmp_coef``).
-The 1-tap path is built; the multi-tap filters and the strip buffer's
-vertical use are not. A tile row spans up to TILE_W/PPC + 1 quads when the
-target's left edge is not a multiple of PPC, so the strip rows are 17 quads
-deep.
+YUV chroma does not come with the luma footprint. ``afl_geom_planes`` sits
+between the geometry engine and the cache and works out, for every luma
+request of a YUV slot, which chroma columns and rows the upsampler's taps
+reach from the luma columns and rows inside the request's clamp box. Unpack
+keeps two chroma windows per component (``afl_cups_window``), each five
+chroma rows by 32 samples, and the planes stage keeps a mirror of their
+positions. When neither window covers a request, the planes stage replaces
+the older one by issuing a window read ahead of the luma request, one per
+chroma plane, and two stacked ones when the taps need more than five chroma
+rows. A window read is an ordinary footprint request on plane 1 or 2 whose
+footprint columns are 8 bytes wide (4 bytes for 8-bit planar chroma), so one
+read brings 32 samples of a row (16 pairs for 10- to 16-bit semi-planar
+chroma). Its record carries the window number and the chroma box relative to
+the window. The luma request carries ``afl_cups_side_t`` beside its record:
+which windows it uses, where its column 0 and row 0 sit relative to them, and
+which footprint columns and rows lie inside the clamp box. Both sides change
+window state in request order, so they always agree, and a window is written
+only after every older luma footprint has taken its taps.
+
+For example, an NV12 pass at 1:1 with 2-tap upsampling starts a 64-pixel tile
+row with two window reads, one for chroma columns 0 to 31 and one from column
+28 on, and the next seven luma rows find their chroma in those two windows.
+
+``afl_cups_plan`` turns the side field into taps: for each footprint column
+the five window columns and weights, relative to a span of nine columns that
+covers the whole footprint, and for each footprint row the five rows of the
+two stacked windows and their weights. A 2-tap filter and an axis without
+subsampling use the same five-tap frame with zero weights, which keeps one
+datapath. ``afl_cups`` gathers the span from the windows and runs three
+``afl_cups_row`` engines, each of which filters one footprint row: vertically
+over the nine columns, then horizontally for the eight columns, in six stages
+with one multiply or one sum each. A footprint takes one clock per three rows
+inside its clamp box (one for a 1:1 or 1-tap quad, two for a warp quad).
+Rows outside the clamp box repeat the nearest computed row, like the luma
+the cache repeats there. Items of RGB and FP16 slots bypass the engines once
+they are empty, which only costs a few clocks where passes change between
+YUV and other slots.
+
+``afl_resampler`` filters every lane from a tap block of at most 5x5 that
+the geometry engine places inside the request's footprint. A quad whose
+blocks do not all fit one 8x5 footprint comes as several requests, each
+serving some of its lanes (``part_lanes``), and the resampler gathers the
+lanes and emits the quad after the request marked ``part_last``. Lanes that
+no request serves leave as zero. The whole unit moves as one pipeline of 20
+stages that advances when the output skid buffer has room, so it takes one
+request per clock.
+
+``afl_rsmp_setup`` spends two stages per request. It reads the slot's
+fields, looks up the coefficients of every lane and cuts each lane's block
+out of the footprint. Coefficients come from the default sets (the constant
+table ``afl_rsmp_coef_pkg``, written by ``sw/rsmp_coef.py``), from the
+slot's override table in ``afl_rsmp_coef``, from the LDC table in the
+descriptor or from the convolution kernel, which gives each block row its
+own coefficients. In scale mode all lanes of a quad share the phase of one
+axis (the vertical one, or the horizontal one when transposed), so the
+override store has PPC + 1 copies: one per lane for the lane's own axis and
+one for the shared axis, addressed with the phase of the first served lane.
+We keep only the first five coefficients of a table row, which is all a
+block uses.
+
+``afl_rsmp_block`` is the filter of one component of one lane, so the large
+build has sixteen of them. Its first stage finds the largest exponent and
+the special values of each block row and of the whole block. Each row then
+goes through ``afl_rsmp_dot`` (align, multiply, a three-level adder tree)
+and ``afl_rsmp_round``. For separable filters the row results are rounded
+to 20-bit words and run through one more dot and rounding down the column.
+For the convolution all rows are aligned to the block's exponent, their
+exact sums are added, scaled by the adjust factor and rounded once, and the
+edge enhancement works on the exact gain for FP16 sources and on the
+rounded code for fixed-point ones. The last stage picks the separable,
+convolution or bypass result and applies the output clamp.
+
+Block floating point keeps the multipliers at 20 x 10 bits: an FP16 tap
+aligned to its sum's exponent is an 11-bit mantissa with four guard bits
+and a sign, which fits the same signed 20-bit operand as a fixed-point
+code. Sums of five products are 33 bits, and the rounding stage takes up
+to 48 bits so the enhanced convolution value needs no second rounding.
+Every add, multiply, exponent compare and shift has a stage of its own.
+
+The cost is the price of filtering every lane from its own block: 480
+multipliers of 20 x 10 bits in the large build (25 for the rows and 5 for
+the column per lane and component). A strip-buffer path, in which the
+horizontal results of a source row are kept and shared by the destination
+rows below, would need far fewer. It is also the only way to reach the
+10-tap filters, whose ten columns or rows never fit one footprint, and it
+is not built. When it is, its buffer is twelve ``afl_ram_1r1w`` rows of
+17 quads of 320 bits (four 20-bit components per pixel), which the RAM
+wrapper tiles from seven ``fakeregfile_32x46`` macros per row, 84 in all.
+That is the smallest area of the organizations that give every row its
+own read port, which the vertical filter needs because it reads up to ten
+rows per clock.
+
+Scale-mode rates follow from the requests per quad. At four pixels per
+clock a quad's blocks span 3 steps plus the taps, so 1:1 and upscales fit
+one request with 1-, 2- and 5-tap filters, 2:1 fits one request with
+1- and 2-tap filters and two with 5 taps, and 4:1 needs two requests with
+1 and 2 taps.
 
 Input color
 -----------
@@ -339,23 +558,151 @@ RAMs
 ----
 
 Arrays above 4,096 bits go through ``afl_ram_sp`` and ``afl_ram_1r1w`` to the
-ASAP7 macros; smaller arrays are flops. The wrappers pick the macro with the
-fewest wasted bits plus a per-instance overhead.
+ASAP7 macros; smaller arrays are flops. The wrappers tile an array from the
+macro whose tiling has the least footprint with a 2 um placement halo around
+every macro, except that a tiling within a tenth of that footprint wins if it
+needs fewer macros. Each macro costs pin access and power straps that the
+halo does not show. The footprints are the LEF sizes, held in
+``afl_ram_pkg``.
 
 =============================== ================================ ==========
 RAM                             organization                     bits
 =============================== ================================ ==========
 surface cache data              16 banks x 128 x 256, one port   512 K
 cache latency FIFO              256 x 493, 1R1W                  126 K
-resampler strip buffer          12 rows x 17 x 256, 1R1W         52 K
+mesh point buffer               4 banks x 90 x 256, 1R1W         92 K
+scaler coefficient copies       5 x 512 x (40 + 10), 1R1W        128 K
 tile accumulators               2 x 4 lanes x 512 x 80, 1R1W     320 K
 read DMA half-word store        128 x 129, 1R1W (small build)    16 K
 =============================== ================================ ==========
 
 The latency FIFO entry is wider than planned (the plan assumed about 50 K)
-because it carries the bank addresses and line slots of all fifteen words
-next to the 192-bit record; working out the bank addresses after the FIFO
-would save about a quarter.
+because it carries the bank addresses and line slots next to the record. The
+section on synthesis explains why the bank addresses stay in front of the
+FIFO.
+
+Synthesis
+---------
+
+We synthesize for ASAP7 at the slow corner (RVT standard cells at SS, and the
+``fakeram`` and ``fakeregfile`` macros with their own Liberty files) and time
+at 1,666 ps. The large build is too big to take whole in a few minutes, so
+each unit is synthesized alone behind a wrapper in ``syn/`` that turns its
+interfaces into flat ports; the small build is synthesized whole. One SDC
+(``syn/afl_vpp.sdc``) serves both. It has the one clock, and on every port but
+the clock and the reset a late delay of a fifth of the period and an early
+delay of 20 ps. The reset is left untimed before placement, because until
+then it is one unbuffered net to every control register.
+
+Two slack figures come out of each run. The slack in the tables is the
+synthesis estimate of the layout. It counts wires, the buffers at the ports
+and the clock tree, whose depth an input path gains, and it times the
+buffers that it leaves to placement on wide nets. Synthesis aims at exactly this figure and spends
+any time left on area, so a unit that meets the clock shows a few
+picoseconds to spare rather than hundreds. The netlist figure times the
+netlist as written, with ideal clocks and no buffering yet. There the
+high fan-out selects and enables (the cache's tag write enables, the
+blender's factor selects, the strip and accumulator RAM addresses) are still
+single small cells, and paths from ports carry the whole port delay, so it
+is much lower. It shows where layout repair has the most work, not whether
+the clock is met.
+
+Results, measured by ``make synth`` (areas include the macros):
+
+===== =============== ========== ============ ========== ============ ======= =====================================================================================
+build unit            slack (ps) netlist (ps) area (um2) of it macros flops   RAM macros
+===== =============== ========== ============ ========== ============ ======= =====================================================================================
+large front end       32         -265         46,582     1,147        97,623  5 fakeregfile_64x64
+large tile scheduler  0          23           1,934      0            2,503   none
+large geometry        0          -72          2,980      0            4,593   none
+large surface cache   45         -402         70,371     26,418       36,488  64 fakeram7_128x64, 16 fakeregfile_128x64
+large read DMA        10         -38          2,005      0            3,366   none
+large unpack and CUPS 34         192          8,944      0            16,559  none
+large resampler       7          510          10,381     4,945        9,882   60 fakeregfile_32x46
+large input color     99         396          10,006     0            21,473  none
+large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64
+large TNR             1044       1234         60         0            2       none
+large output color    43         -98          6,991      0            12,275  none
+large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46
+small whole           17         -6758        141,864    55,179       116,176 86 fakeregfile_128x64, 24 fakeregfile_64x64, 21 fakeregfile_32x46, 16 fakeram7_64x256
+===== =============== ========== ============ ========== ============ ======= =====================================================================================
+
+The latest path of each run by the estimate:
+
+===== =============== =====================================================================================
+build unit            latest path (start to end)
+===== =============== =====================================================================================
+large front end       u_check.slot1_q[600] to u_check.mesh_regions_bad2_q
+large tile scheduler  issue_pass_q[0] to u_walk.y_end_q[16]
+large geometry        u_setup.offset_y_1[0] to u_setup.prod_y_lo_2[26]
+large surface cache   u_data.u_out_skid.in_ready_q to u_data.data_c[2240]
+large read DMA        u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
+large unpack and CUPS u_in_skid.out_data_q[196] to u_fmt.out[2872]
+large resampler       u_out_skid.in_ready_q to u_vfilt.out[284]
+large input color     u_out.in_ready_q to u_out.skid_data_q[271]
+large blender         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
+large TNR             u_tap_skid.in_ready_q to tap_in_ready
+large output color    cfg_cfg[544] to u_addr.column_base_q[39]
+large write DMA       g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
+small whole           u_out_color.u_addr.row_q[1] to u_out_color.u_addr.addr_q[39]
+===== =============== =====================================================================================
+
+Every run meets the clock, so no RTL change was needed for timing. TNR moves
+no data yet, so its row covers its ports alone. The thinnest units are the
+scheduler and the geometry engine (0 ps to spare) and the write DMA,
+resampler and read DMA (under 11 ps). In the netlist figure the small
+build's -6,758 ps is one adder cell that drives 48 address pins of the strip
+macros unbuffered. The deepest logic between registers is the cache's
+allocate stage, which picks the line to fill, its set and a victim way and
+decodes the tag write, all in one cycle. It is -402 ps in the netlist
+figure, about a third of that in unbuffered fan-out.
+
+RAM macros
+~~~~~~~~~~
+
+The macros differ a lot in area per bit: ``fakeram7_64x256`` takes about 95
+um2 per Kbit by its LEF, the other large ones 42 to 44. Under the footprint
+rule of the RAM wrappers each cache bank (128 x 256, one port) is four
+``fakeram7_128x64`` (1,445 um2) rather than two ``fakeram7_64x256`` (3,112
+um2). By synthesis that makes the cache 70,371 um2 with 64 data macros,
+against 97,109 um2 with 32.
+
+The strip buffer needs one quad from each of up to ten of its twelve rows
+every clock, while the horizontal filter writes. Every row therefore needs a
+read port of its own, and the macro count is set by the bits read per clock
+(twelve rows of a quad each) over the macro width. Depth does not help: every
+1R1W macro is at least 32 deep, and folding two rows into one RAM (in depth,
+or with double-width words read every other cycle) keeps the bits per read
+port per clock. The options for 20-bit strip components (a row word of 4
+pixels x 4 components x 20 bits = 320 bits, 17 quads deep), with LEF areas
+and a 2 um halo:
+
+=================================================== ====== ========== ==========
+organization                                        macros area (um2) with halos
+=================================================== ====== ========== ==========
+12 rows x 17 x 320 on ``fakeregfile_32x46``         84     8,580      17,611
+12 rows x 17 x 320 on ``fakeregfile_64x64``         60     14,045     23,731
+12 rows x 17 x 320 on ``fakeregfile_128x64``        60     16,854     27,884
+12 rows x 9 x 640, one port, read and write in turn 168    11,441     25,740
+flops (65,280 bits, flip-flops alone)               0      19,036     19,036
+=================================================== ====== ========== ==========
+
+We keep one 1R1W RAM per row on ``fakeregfile_32x46``, the least area, which
+the wrapper picks. The 64-wide register files save 24 macros for 64 % more
+area. The row word should stay within 322 bits (7 x 46): 16-bit components
+would need 72 macros (7,354 um2), 21 to 23 bits 96, and 24 bits 108 (11,031
+um2). Today the strip holds 16-bit components, and synthesis keeps 60 of its
+72 macros because nothing reads the bits of the sixth column yet.
+
+The cache latency FIFO holds 256 entries of 493 bits in 16
+``fakeregfile_128x64`` (4,403 um2 by Liberty, 6 % of the cache). An entry
+carries the line slots (10 x 9 bits, for releasing references), the bank
+read addresses (16 x 8), the steering (77) and the record with its slot,
+plane and no-fetch flag (198). Working the bank addresses out after the FIFO
+would store the fifteen word references and ten swap flags (130 bits) in
+their place, so the entry would grow by two bits and keep its eight macro
+columns, and the bank map would only move behind the FIFO. The bank
+addresses therefore stay in front of it.
 
 Verification
 ------------

@@ -386,18 +386,21 @@ spacings of the pixel's column region and row region. Then
 Pu = sat33(floor(Q 2^(2 - sx - ty))), and Pv likewise from the y values.
 
 Mesh reads use the ``arid`` range of the mesh. For each pass the block reads
-point rows j(top) to j(bottom) + 1 and point columns i(left) to
-i(right) + 1, where top, bottom, left and right are the first and last rows
-and columns of the pass's pixels in the slot's destination rectangle, rounded
-out to whole 32-byte words, in bursts of at most 256 bytes that never cross
-4 KB. ``MeshAddr`` must be a multiple of 32 and ``SparseWarpMapSfcPad`` a
-multiple of 4 (ALIGNMENT otherwise). ``SparseWarpMapSfcPad`` must be at least
-N, and with ``NonFixedPatchEn`` 1 the regions must add up to the destination
-rectangle (MESH_CONFIG otherwise). Reads therefore stay inside the mesh's
-point rows of ``SparseWarpMapSfcPad`` points each. ``SparseWarpMapWidth`` and
-``SparseWarpMapHeight`` are not used. An error response on a mesh read ends
-the job with READ_BUS. The mesh of a pass is read while earlier passes run,
-so a mesh surface that changes during the job gives undefined results.
+point rows j(top) to j(bottom) and point columns i(left) to i(right), where
+top, bottom, left and right are the first and last rows and columns of the
+pass's pixels in the slot's destination rectangle. It also reads row
+j(bottom) + 1 when the spacing of the region holding the bottom row is above 1, and
+column i(right) + 1 likewise, because a point of weight zero is never needed.
+Each row is rounded out to whole 32-byte words and read in bursts of at most
+256 bytes that never cross 4 KB. ``MeshAddr`` must be a multiple of 32 and
+``SparseWarpMapSfcPad`` a multiple of 4 (ALIGNMENT otherwise).
+``SparseWarpMapSfcPad`` must be at least N, and with ``NonFixedPatchEn`` 1 the
+regions must add up to the destination rectangle (MESH_CONFIG otherwise).
+Reads therefore stay inside the mesh's point rows of ``SparseWarpMapSfcPad``
+points each. ``SparseWarpMapWidth`` and ``SparseWarpMapHeight`` are not used.
+An error response on a mesh read ends the job with READ_BUS. The mesh of a
+pass is read while earlier passes run, so a mesh surface that changes during
+the job gives undefined results.
 
 Tables
 ------
@@ -504,33 +507,66 @@ when ``FilterOverride`` is 1.
 Pixel formats
 -------------
 
-A format name lists components from the most significant bits of a
-little-endian word.
+An RGB format name lists components from the most significant bits of a
+little-endian word. YUV formats keep luma and chroma in separate planes:
+plane 0 holds luma (or the packed RGB pixels), plane 1 the interleaved U, V
+pairs of a semi-planar format or the U samples of a planar one, and plane 2
+the V samples of a planar format.
 
-=============== ============= ==========================================================================
+=============== ============= =====================================================================
 format          codes         memory layout
-=============== ============= ==========================================================================
+=============== ============= =====================================================================
 A8B8G8R8        31            bytes R, G, B, A
 A8R8G8B8        32            bytes B, G, R, A
 B8G8R8A8        33            bytes A, R, G, B
 R8G8B8A8        34            bytes A, B, G, R
 A2R10G10B10     40            32-bit word: A [31:30], R [29:20], G [19:10], B [9:0]
 A16B16G16R16_F  121           8 bytes: R, G, B, A as FP16
-Y8 / U8V8       61, 63, 67    luma plane of bytes, chroma plane of U, V byte pairs (4:4:4, 4:2:2, 4:2:0)
-Y8 / U8 / V8    69, 70, 72    three planes of bytes
-Y10 / U10V10    75, 77, 81    16-bit little-endian samples, value in bits 15:6
+Y8 / U8V8       61, 63, 67    luma bytes; chroma byte pairs, U then V
+Y8 / U8 / V8    69, 70, 72    luma, U and V bytes
+Y10 / U10V10    75, 77, 81    16-bit samples, value in bits 15:6; chroma pairs U then V
 Y10 / U10 / V10 83, 84, 86    16-bit samples, value in bits 9:0
-Y12 / U12V12    92, 94, 98    16-bit samples, value in bits 15:4
+Y12 / U12V12    92, 94, 98    16-bit samples, value in bits 15:4; chroma pairs U then V
 Y12 / U12 / V12 100, 101, 103 16-bit samples, value in bits 11:0
-Y16 / V16U16    116, 117, 118 16-bit samples, chroma pairs V then U
-Y16 / U16 / V16 126, 128, 125 three planes of 16-bit samples (4:4:4, 4:2:2, 4:2:0)
-=============== ============= ==========================================================================
+Y16 / V16U16    116, 117, 118 16-bit samples; chroma pairs U then V
+Y16 / U16 / V16 126, 128, 125 16-bit samples
+=============== ============= =====================================================================
 
-Code 128 (planar 4:2:2 at 16 bits) is our own; the reference has no code for
-it. Chroma planes of 4:2:2 are half width, those of 4:2:0 half width and half
-height. ``ChromaLocHoriz`` and ``ChromaLocVert`` give the chroma siting: 0
-co-sited with even luma, 1 between even and odd, 2 co-sited with odd.
-Plane 0 is luma or the packed plane, plane 1 UV or U, plane 2 V.
+The three codes of a YUV row are its 4:4:4, 4:2:2 and 4:2:0 variants, in
+that order. Code 128 (planar 4:2:2 at 16 bits) is our own, because the
+reference has no code for it. Samples of more than 8 bits are 16-bit
+little-endian words, and the bits that do not hold the value are ignored.
+The layouts are those of ffmpeg's nv24, nv16 and nv12, p410, p210 and p010,
+p412, p212 and p012, and p416, p216 and p016 for the semi-planar rows, and of
+yuv444p, yuv422p and yuv420p and their 10-, 12- and 16-bit little-endian
+variants for the planar rows.
+
+The sample (or chroma pair) in column x and row y of plane p starts at byte
+``PlaneAddr[p] + y PlanePitch[p] + x b``, where b is the size of a sample
+(1 or 2 bytes) or of a pair (2 or 4 bytes). With W = ``SlotImgWidth`` + 1 and
+H = ``SlotImgHeight`` + 1, the chroma planes hold W x H samples for 4:4:4,
+ceil(W / 2) x H for 4:2:2 and ceil(W / 2) x ceil(H / 2) for 4:2:0. Chroma
+column k belongs to luma columns 2k and 2k + 1 (rows likewise for 4:2:0).
+``SlotLumaSfcWPad`` and ``SlotLumaSfcHPad`` give the padded size of plane 0,
+``SlotChromaSfcWPad`` and ``SlotChromaSfcHPad`` that of planes 1 and 2, each
+in samples minus one. ``SlotChromaLocHoriz`` and ``SlotChromaLocVert`` give
+the chroma siting: 0 co-sited with even luma, 1 halfway between even and odd
+luma, 2 co-sited with odd luma.
+
+The checks under "Fetch, checks and tables" cover every plane that a format
+uses, with the chroma padded size for planes 1 and 2 and b as the bytes per
+sample or pair. A YUV slot also fails with RESERVED_ENUM when a subsampled
+axis has siting 3 or a ``ChromaUpLengthX`` (or ``Y``) of 0 or 3. Siting and
+``ChromaUpLength`` of an axis that is not subsampled are ignored.
+
+Reads
+~~~~~
+
+The block reads a plane only inside its padded size: rows 0 to the padded
+height minus one, and in each row the bytes from 0 up to the end of the
+32-byte word that holds the last byte of the padded width. Everything else,
+including the rest of the pitch, may be a guard region. Reads of one slot may
+reach any pixel of its padded planes, not just the source rectangle.
 
 Processing
 ----------
@@ -548,6 +584,23 @@ that miss the sub-frame are skipped.
 Slots blend in slot order within each pixel. A slot covers the pixels of its
 destination rectangle that are not inside any clear rectangle selected by its
 mask. A pixel covered by no slot takes the background.
+
+Surface cache
+~~~~~~~~~~~~~
+
+Each slot reads its planes through the surface cache in lines of 256 bytes
+shaped by ``SlotCacheWidth``: 0 is 32 bytes by 8 rows, 1 is 64 by 4, 2 is
+128 by 2 and 3 is 256 by 1. The shape changes speed only, never a result.
+At job start the cache's ways (16 in the large build, 8 in the small build)
+are divided among the shapes in use. A stream is one plane of an enabled slot
+(one for the RGB and FP16 formats, two for semi-planar and three for planar
+YUV), counted per slot even when slots share a surface. Every shape with a
+stream gets one way, and each remaining way in turn goes to the shape with
+the largest streams / (ways + 1), the lower shape code winning a tie. For
+example, seven NV12 slots of shape 0 and one ARGB8 slot of shape 3 give
+fifteen ways to shape 0 and one to shape 3, and in the small build three NV12
+slots against one ARGB8 slot give seven and one. With seven ARGB8 slots of
+shape 0 against one of shape 3, shape 3 gets two ways.
 
 Source sampling
 ~~~~~~~~~~~~~~~
@@ -664,7 +717,7 @@ with c0 to c5 from ``GeoFilterCoeff2D``. With S = sum C P over the 25 taps,
 F = ``FilterAdjustFactor`` (256 means 1.0) and L = ``Log2CoeffSum``, a
 fixed-point component becomes g = floor((F S + 2^(7 + L)) / 2^(8 + L)),
 saturated to 20 bits. For an FP16 source S is the block floating point sum of
-step 5 above and g is F S 2^(E - 45 - L) rounded once to FP16.
+step 5 above and g is F S 2^(E - 37 - L) rounded once to FP16.
 
 Bit c of ``EdgeEnhanceEn`` turns component c (0 R or V, 1 G or Y, 2 B or U)
 into edge enhancement, which adds a cored and limited g to the center pixel P:
@@ -721,17 +774,136 @@ takes one clock. At four pixels per clock a quad fits for any rotation up to
 Unpack
 ~~~~~~
 
-Components travel as 16-bit values in the order R (V), G (Y), B (U), A, as in
-the reference's VSSLUT surface structure. For fixed-point formats a value is a
-U0.16 code meaning code / 65535. An n-bit sample is widened by MSB
-replication (v 257 for 8 bits, (v << 6) | (v >> 4) for 10, 0x5555 v for the
-2-bit alpha) or by zero padding (v << (16 - n)). ``BitDepthUpConvMode`` 0
-replicates for RGB and zero-pads for YUV; 1 always pads; 2 always
-replicates. A format without alpha gets alpha 0xFFFF. FP16 sources keep their
-FP16 values, after the slot's ``SCFp16HandleMode``: KEEP leaves them, SET_ZERO
-turns every infinity and NaN into +0, CLIP turns -Inf into -65504, +Inf into
-65504 and NaN into +0. The UNPACK warnings record infinities and NaNs seen
-before this handling.
+Every source pixel leaves the unpack unit as four 20-bit components in the
+order R (V), G (Y), B (U), A, as in the reference's VSSLUT surface structure.
+For fixed-point formats (RGB and YUV) a component is a signed two's-complement
+code meaning code / 65535, so 1.0 is 65535. Codes straight from memory lie in
+[0, 65535]; only upsampled chroma can leave that range. For FP16 RGBA the
+component holds the FP16 bit pattern in bits 15:0 and zeros above.
+
+An n-bit sample v is widened to 16 bits by zero padding, v << (16 - n), or by
+MSB replication:
+
+====== ========================
+n      MSB replication
+====== ========================
+2      0x5555 v
+8      257 v
+10     (v << 6) | (v >> 4)
+12     (v << 4) | (v >> 8)
+16     v
+====== ========================
+
+``BitDepthUpConvMode`` 0 replicates for RGB formats and zero-pads for YUV
+formats, 1 always pads and 2 always replicates. A format without alpha gets
+alpha 65535, and so does every YUV format. Y goes to the G component, U to B
+and V to R. FP16 sources keep their FP16 values, after the slot's
+``SCFp16HandleMode``: KEEP leaves them, SET_ZERO turns every infinity and NaN
+into +0, CLIP turns -Inf into -65504, +Inf into 65504 and NaN into +0. The
+UNPACK warnings record infinities and NaNs seen before this handling.
+
+Chroma upsampling
+~~~~~~~~~~~~~~~~~
+
+A YUV slot is sampled as a 4:4:4 image on the luma grid. For the luma pixel
+in column x and row y of the source box (see "Source sampling"), the luma
+component is the luma sample, and U and V are the chroma planes filtered to
+that position, first vertically and then horizontally. An axis that is not
+subsampled is not filtered: U and V are the chroma samples of column x (or
+row y). RGB and FP16 slots have no chroma step, and their components leave
+unpack as widened.
+
+A subsampled axis uses the siting s (``SlotChromaLocHoriz`` for x,
+``SlotChromaLocVert`` for y) and the length ``ChromaUpLengthX`` (or ``Y``).
+For luma column x let Q = 2 x - s, the chroma position in quarter samples.
+Then p = Q & 3 is the phase and:
+
+* a 2-tap filter (length 1) reads chroma columns j and j + 1 with
+  j = Q >> 2, and weights 256 - 64 p and 64 p;
+* a 5-tap filter (length 2) reads chroma columns m - 2 to m + 2 with
+  m = (Q + 2) >> 2, and weights c[p][0] to c[p][4].
+
+Shifts of negative values round towards minus infinity. Rows are found the
+same way from y. With siting 0, for example, an even luma column x takes
+phase 0 (Q = 2 x) and an odd one phase 2, halfway between chroma columns
+(x - 1) / 2 and (x + 1) / 2. With siting 1 the phases are 3 and 1.
+
+The 5-tap weights c are S10 values. Without ``CupsCoeffOverride`` they are
+the four-tap chroma interpolation filters of H.265 at quarter phases, scaled
+to a sum of 256 (the VIC 5.1 configuration types header gives no defaults):
+
+===== ===== ===== ===== ===== =====
+p     c0    c1    c2    c3    c4
+===== ===== ===== ===== ===== =====
+0     0     0     256   0     0
+1     0     -16   216   64    -8
+2     -16   144   144   -16   0
+3     -8    64    216   -16   0
+===== ===== ===== ===== ===== =====
+
+With ``CupsCoeffOverride`` set, c[p][k] is ``CupsFilterCoeff[p][k]`` of the
+slot: the 16-bit field at slot offset 0x1E0 + 2 (5 p + k), of which bits 9:0
+are taken as a signed value and bits 15:10 are ignored. The weights need not
+sum to 256. The override applies to 5-tap filters of both axes; 2-tap filters
+are always bilinear.
+
+Taps outside the chroma box take the nearest sample inside it. The chroma box
+is the part of the chroma planes that the source box covers: columns
+floor(SrcLeft) >> 1 to (ceil(SrcRight) - 1) >> 1 and rows likewise when the
+axis is subsampled (4:4:4 axes use the source box as it is). Taps therefore
+never reach beyond the source rectangle's chroma, whatever the padded size.
+
+The arithmetic, with chroma samples S widened as under "Unpack":
+
+#. Vertical: for each chroma column t that a horizontal tap needs,
+   V(t) = (sum over k of w_k S(t, row_k) + 128) >> 8, saturated to
+   [-524288, 524287]. Without vertical subsampling V(t) = S(t, y).
+#. Horizontal: C = (sum over k of w_k V(col_k) + 128) >> 8. Without
+   horizontal subsampling C = V(x).
+#. Clamp: with ``CupsOutputClampMode`` 0, C is clamped to
+   [-98303, 163837] (the reference's [-1.5, 2.5)); with 1 to [0, 65535].
+#. With ``Cups8bClamp`` set, every component of a YUV slot except alpha
+   keeps only its upper bits: r = ((C + 128) >> 8) << 8, then r is lowered by
+   256 if it lies above the clamp range and raised by 256 if it lies below.
+
+Luma passes steps 3 and 4 as well, where only step 4 can change it. A 4:4:4
+slot therefore differs from its widened samples only through
+``Cups8bClamp``.
+
+Chroma reads and rates
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every footprint read of a YUV slot reads luma, and chroma comes from windows
+of five chroma rows by 32 samples or pairs (16 pairs for semi-planar formats
+of 10 to 16 bits) of each chroma plane. The unit keeps the last two windows
+of each plane and reads a new one only when a footprint needs chroma outside
+both. A footprint whose taps need more than five chroma rows (5-tap vertical
+upsampling of 4:2:0 over four or five luma rows) needs two windows stacked.
+The surface cache takes one read per clock, and the upsampler handles up to
+three luma rows of a footprint per clock.
+
+A pass at 1:1 or upscale reads new windows when its chroma rows change,
+about two per plane for a 64-pixel tile row. With 2-tap vertical upsampling
+of 4:2:0 at 1:1 that happens once in eight luma rows. With 5-tap it happens
+once in two luma rows, or on every luma row with vertical siting 0, where
+even and odd luma rows center on different chroma rows. A semi-planar slot
+then spends up to 2 of every 18 read slots on chroma and a planar one up to 4
+of every 20.
+
+A warp quad reads its footprint and, in the worst case, one window per
+chroma plane, or two per plane with 5-tap vertical upsampling. Its lanes'
+taps span four or five luma rows, which take two clocks in the upsampler.
+
+================================================ ============== ================
+warp quad in one footprint (large build)         reads, worst   pixels per clock
+================================================ ============== ================
+RGB                                              1              4
+YUV with its chroma in kept windows              1              2
+semi-planar, 2-tap vertical or not subsampled    2              2
+semi-planar 4:2:0, 5-tap vertical                3              1.3
+planar, 2-tap vertical or not subsampled         3              1.3
+planar 4:2:0, 5-tap vertical                     5              0.8
+================================================ ============== ================
 
 Input color
 ~~~~~~~~~~~
@@ -1136,22 +1308,23 @@ the right edge of the image extends its columns to W and one at the bottom
 extends its rows to H. Each pixel of the image is produced exactly once.
 
 The two columns on the left come from the four columns of the previous tile
-kept on chip. The rows above come from the apron scratch surface: every tile
-that has a tile below it (ty + 32 < H) writes its composed input of rows
-ty + 28 to ty + 31 and columns tx - 4 to tx + 63 there, and the tile below
-reads them back. Apron row r (0 to 3) of tile (tx, ty), with tile row
-q = ty / 32 and tile column t = tx / 64, lives at
+kept on chip. The rows above come from the apron scratch surface, which holds
+two bands of four rows of the composed input, eight bytes per pixel. Every
+tile that has a tile below it (ty + 32 < H) writes its input rows ty + 28 to
+ty + 31 into band q mod 2, where q = ty / 32 is its tile row, and the tile
+below reads them back from there. Row r (0 to 3) of band b holds pixel x at
 
-``ApronAddr + (4 (q mod 2) + r) x ApronPitch + 544 t + 8 k``
+``ApronAddr + (4 b + r) x ApronPitch + 8 x``
 
-for k = 0 to 67, pixel k holding column tx - 4 + k as R, G, B 16-bit codes
-at bytes 0, 2 and 4 and zero at bytes 6 and 7. Pixels whose column lies
-outside [0, W) are not written. ``ApronPitch`` must hold 544 bytes per tile
-column, and the scratch surface takes 8 x ``ApronPitch`` bytes. The tile below
-reads the 17 words of each of its four apron rows (also those never written,
-whose contents it ignores) only once every write of the TNR client up to the
-last apron write of that tile has its B response, or has been dropped by an
-abort or error.
+as the R, G and B codes in 16-bit little-endian fields at bytes 0, 2 and 4,
+with zero in bytes 6 and 7. A tile row writes exactly the pixels 0 <= x < W
+of its band, each once, and nothing else in the scratch surface, so after a
+job band b holds the last tile row q with q mod 2 = b and a tile row below
+it (an image of 32 rows or fewer writes no apron). A tile reads
+the 32-byte words of band (q - 1) mod 2 that hold its columns tx to
+min(tx + 64, W) - 1, for all four rows, and it issues these reads only once
+every write of the TNR client up to the last apron write of the tile above
+has its B response, or has been dropped by an abort or error.
 
 Reads, writes and their order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1198,8 +1371,8 @@ FEATURE       ``TnrOutGRoundMode`` is not 3, and ``AlphaSmooth``,
               are clear
 ALIGNMENT     TNR frame, previous frame, alpha and apron addresses and pitches
               are multiples of 32 bytes; the TNR frame and previous pitches
-              hold 4 W bytes, the alpha pitch 2 W, the apron pitch
-              544 x ceil(W / 64)
+              hold 4 W bytes, the alpha pitch 2 W and the apron pitch
+              8 W
 ============= ===================================================================
 
 A rotated camera in a TNR job is turned by its slot's own ``SlotFlipX``,
@@ -1211,4 +1384,43 @@ Performance
 The large build sustains four pixels per clock per pass: for four
 overlapping ARGB8 layers at 1:1 on a 512x256 frame, with 200 cycles of read
 latency and read data withheld a quarter of the time, the target is at least
-3.5 pixel-layers per clock.
+3.5 pixel-layers per clock. The same target holds for four overlapping 8-bit
+4:2:0 layers at 1:1 or upscale.
+
+spacing pixels per clock passes that wait on the mesh at start
+======= ================ =====================================
+1       2.32             all
+4       3.97             none
+16      3.97             none
+======= ================ =====================================
+
+At spacing 1 the mesh is 8 bytes per pixel. The mesh reads are limited to
+16 bursts of at most 256 bytes in flight, about 20 bytes per clock at that
+latency, so the walk waits on the mesh throughout such a pass.
+=======
+In scale mode the resampler filters one footprint per clock. A quad takes
+one footprint when the tap blocks of all its lanes fit one 8x5 footprint,
+and otherwise as many as it needs, like a warp quad. With whole-number
+steps the large build takes these footprints per quad:
+
+====== ====== ====== ======
+step   1 tap  2 taps 5 taps
+====== ====== ====== ======
+1:1    1      1      1
+2:1    1      1      2
+4:1    2      2      4
+====== ====== ====== ======
+
+A scale pass therefore runs at 4, 2 or 1 pixels per clock on the
+resampler's side. The small build takes one footprint per quad in every
+case but 5 taps at 4:1, which takes two. Downscales read more source bytes
+per output pixel, so the source reads usually set a lower rate.
+
+A warp quad whose pixels' tap blocks fit one footprint (see "Warp
+footprints") takes one clock, so perspective, affine and mesh passes run at
+PPC pixels per clock, and a quad split into n footprints takes n clocks. The
+mesh reads add to the source reads. With 200 clocks of read latency and the
+bus to itself, a mesh slot filling a 512x256 destination in 64x32 passes
+measures:
+
+======= ================ ==============================
