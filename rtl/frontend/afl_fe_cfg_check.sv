@@ -23,11 +23,7 @@ module afl_fe_cfg_check
     output logic                       slot_valid
 );
 
-<<<<<<< HEAD
-  localparam int unsigned Codes = 19;
-=======
   localparam int unsigned Codes = 20;
->>>>>>> main
   localparam int unsigned CodeW = $clog2(Codes);
   localparam logic [7:0] FirstCode = 8'h10;
   localparam int unsigned StageCount = 5;
