@@ -1130,8 +1130,9 @@ OUTPUT       FP16 formatter inputs ``OutGFp16HandleMode`` FP16 RGBA output
 
 The color-stage warnings count the three color components of the pixels that
 a pass or a drain carries. Lanes masked off are not counted, nor, in input
-color, lanes filled with the override color. OUTPUT counts
-every written component that is FP16 at the formatter, alpha included.
+color, lanes filled with the override color. With the FP16 RGBA
+output format, OUTPUT counts every written component, alpha included; other
+formats record no OUTPUT warning.
 Elsewhere FP16 specials follow the rules above: a light address reads entry
 0 for NaN and the end for an infinity, and FP16 curves skip interpolation next
 to a non-finite entry. F never produces a special value.
