@@ -4,7 +4,7 @@ module tb_afl_geom;
   import afl_pkg::*;
   import afl_src_pkg::*;
 
-  localparam int FillCycles = 30;
+  localparam int FillCycles = 60;
   localparam int unsigned TimeoutCycles = 2_000_000;
   localparam int unsigned Jobs = 12;
   localparam int unsigned PassesPerJob = 30;
@@ -155,48 +155,117 @@ module tb_afl_geom;
           rec.plan.phase_x[lane] = PHASE_W'(px >> 11);
           rec.plan.phase_y[lane] = PHASE_W'(py >> 11);
         end
-        for (int lane = 0; lane < PPC; lane++) begin
-          rec.plan.col[lane] = FP_COL_W'(tap_x[lane] - window_x);
-          rec.plan.row[lane] = FP_ROW_W'(tap_y[lane] - window_y);
-        end
         rec.plan.transpose = s.ctrl.transpose;
-        rec.plan.part_lanes = quad.lanes & ~quad.fill;
-        rec.plan.part_last = 1'b1;
-        rec.dest = dest_pack(quad);
-        req = '0;
-        req.nofetch = pass.background || (quad.lanes & ~quad.fill) == '0;
-        req.slot = pass.slot;
-        req.x = (COORD_W + 1)'(window_x);
-        req.y = (COORD_W + 1)'(window_y);
-        // Fetch box: the source box cut to the span of the taps
-        begin
-          longint box_x0;
-          longint box_y0;
-          longint box_x1;
-          longint box_y1;
-          longint last_x;
-          longint last_y;
-          box_x0 = longint'(s.src_rect.left[31:16]);
-          box_y0 = longint'(s.src_rect.top[31:16]);
-          box_x1 = (longint'(s.src_rect.right) + Unit - 1) >> 16;
-          box_y1 = (longint'(s.src_rect.bottom) + Unit - 1) >> 16;
-          last_x = tap_x[0];
-          last_y = tap_y[0];
-          for (int lane = 1; lane < PPC; lane++) begin
-            last_x = tap_x[lane] > last_x ? tap_x[lane] : last_x;
-            last_y = tap_y[lane] > last_y ? tap_y[lane] : last_y;
-          end
-          last_x += tap_count(s.sclr.length_x) - 1;
-          last_y += tap_count(s.sclr.length_y) - 1;
-          req.clamp.x0 = COORD_W'(clamp3(window_x, box_x0, box_x1 - 1));
-          req.clamp.y0 = COORD_W'(clamp3(window_y, box_y0, box_y1 - 1));
-          req.clamp.x1 = COORD_W'(clamp3(last_x, box_x0, box_x1 - 1) + 1);
-          req.clamp.y1 = COORD_W'(clamp3(last_y, box_y0, box_y1 - 1) + 1);
-        end
-        req.rec = rec;
-        expected.push_back(req);
+        model_requests(pass, s, quad, rec, tap_x, tap_y, window_x, window_y);
       end
     end
+  endtask
+
+  // Requests of one quad: whole with a 10-tap axis, else cut so that every
+  // request's tap blocks fit the footprint
+  task automatic model_requests(input afl_pass_t pass, input afl_slot_cfg_t s,
+                                input afl_quad_t quad, input afl_src_rec_t quad_rec,
+                                input longint raw_x[PPC], input longint raw_y[PPC],
+                                input longint min_x, input longint min_y);
+    longint block_x;
+    longint block_y;
+    longint box_x0;
+    longint box_y0;
+    longint box_x1;
+    longint box_y1;
+    longint tx[PPC];
+    longint ty[PPC];
+    logic [PPC-1:0] remain;
+    bit whole;
+    block_x = tap_count(s.sclr.length_x);
+    block_y = tap_count(s.sclr.length_y);
+    whole   = block_x == 10 || block_y == 10;
+    box_x0  = longint'(s.src_rect.left[31:16]);
+    box_y0  = longint'(s.src_rect.top[31:16]);
+    box_x1  = (longint'(s.src_rect.right) + Unit - 1) >> 16;
+    box_y1  = (longint'(s.src_rect.bottom) + Unit - 1) >> 16;
+    for (int lane = 0; lane < PPC; lane++) begin
+      tx[lane] = whole ? raw_x[lane] : clamp3(raw_x[lane], box_x0 - block_x + 1, box_x1 - 1);
+      ty[lane] = whole ? raw_y[lane] : clamp3(raw_y[lane], box_y0 - block_y + 1, box_y1 - 1);
+    end
+    remain = quad.lanes & ~quad.fill;
+    do begin
+      afl_fp_req_t req;
+      afl_src_rec_t rec;
+      afl_quad_t part;
+      logic [PPC-1:0] group;
+      longint window_x;
+      longint window_y;
+      longint end_x;
+      longint end_y;
+      int left;
+      int top;
+      rec = quad_rec;
+      part = quad;
+      left = -1;
+      top = -1;
+      group = '0;
+      window_x = min_x;
+      window_y = min_y;
+      if (whole) begin
+        group = remain;
+        end_x = -1;
+        end_y = -1;
+        for (int lane = 0; lane < PPC; lane++) begin
+          rec.plan.col[lane] = FP_COL_W'(tx[lane] - min_x);
+          rec.plan.row[lane] = FP_ROW_W'(ty[lane] - min_y);
+          end_x = max2(end_x, tx[lane] + block_x - 1);
+          end_y = max2(end_y, ty[lane] + block_y - 1);
+        end
+      end else begin
+        for (int lane = 0; lane < PPC; lane++) begin
+          if (remain[lane] && (left < 0 || tx[lane] < tx[left])) left = lane;
+        end
+        for (int lane = 0; lane < PPC; lane++) begin
+          if (remain[lane] && tx[lane] - tx[left] <= FP_COLS - block_x
+              && (top < 0 || ty[lane] < ty[top])) begin
+            top = lane;
+          end
+        end
+        for (int lane = 0; lane < PPC; lane++) begin
+          group[lane] = left >= 0 && remain[lane] && tx[lane] - tx[left] <= FP_COLS - block_x
+              && ty[lane] - ty[top] <= FP_ROWS - block_y;
+        end
+        if (left >= 0) begin
+          window_x = tx[left];
+          window_y = ty[top];
+        end
+        end_x = window_x + block_x - 1;
+        end_y = window_y + block_y - 1;
+        for (int lane = 0; lane < PPC; lane++) begin
+          rec.plan.col[lane] = group[lane] ? FP_COL_W'(tx[lane] - window_x) : '0;
+          rec.plan.row[lane] = group[lane] ? FP_ROW_W'(ty[lane] - window_y) : '0;
+          if (!group[lane]) begin
+            rec.plan.phase_x[lane] = '0;
+            rec.plan.phase_y[lane] = '0;
+          end else begin
+            end_x = max2(end_x, tx[lane] + block_x - 1);
+            end_y = max2(end_y, ty[lane] + block_y - 1);
+          end
+        end
+      end
+      remain = whole ? '0 : remain & ~group;
+      part.pass_end = quad.pass_end && remain == '0;
+      rec.plan.part_lanes = group;
+      rec.plan.part_last = remain == '0;
+      rec.dest = dest_pack(part);
+      req = '0;
+      req.nofetch = pass.background || group == '0;
+      req.slot = pass.slot;
+      req.x = (COORD_W + 1)'(window_x);
+      req.y = (COORD_W + 1)'(window_y);
+      req.clamp.x0 = COORD_W'(clamp3(window_x, box_x0, box_x1 - 1));
+      req.clamp.y0 = COORD_W'(clamp3(window_y, box_y0, box_y1 - 1));
+      req.clamp.x1 = COORD_W'(clamp3(end_x, box_x0, box_x1 - 1) + 1);
+      req.clamp.y1 = COORD_W'(clamp3(end_y, box_y0, box_y1 - 1) + 1);
+      req.rec = rec;
+      expected.push_back(req);
+    end while (remain != '0);
   endtask
 
   function automatic longint tap_count(input afl_filter_len_e length);
@@ -386,6 +455,57 @@ module tb_afl_geom;
     cycle++;
   end
 
+  task automatic run_downscale(input string name, input logic [31:0] step,
+                               input afl_filter_len_e length);
+    afl_desc_t desc;
+    afl_slot_cfg_t s;
+    int start_items;
+    int start_cycle;
+    int quads;
+    desc = afl_desc_t'(0);
+    s = '0;
+    s.ctrl.enable = 1'b1;
+    s.ctrl.geo_mode = GEO_SCALE;
+    s.dst_rect = '{left: 16'd0, top: 16'd0, right: 16'd256, bottom: 16'd128};
+    s.src_rect = '{left: 32'd0, top: 32'd0, right: 32'd256 * step, bottom: 32'd128 * step};
+    s.step_x = step;
+    s.step_y = step;
+    s.sclr.length_x = length;
+    s.sclr.length_y = length;
+    desc.slot[0] = s;
+    cfg.cfg = desc;
+    start_items = items;
+    start_cycle = cycle;
+    quads = 0;
+    @(negedge clk);
+    for (int ty = 0; ty < 128; ty += TILE_H) begin
+      for (int tx = 0; tx < 256; tx += TILE_W) begin
+        afl_pass_t pass;
+        pass = '0;
+        pass.tile_x = 16'(tx);
+        pass.tile_y = 16'(ty);
+        pass.tile_box = '{x0: 16'(tx), y0: 16'(ty), x1: 16'(tx + TILE_W), y1: 16'(ty + TILE_H)};
+        pass.pass_box = pass.tile_box;
+        pass.first = 1'b1;
+        pass.last = 1'b1;
+        model_pass(pass);
+        quads += TILE_W / PPC * TILE_H;
+        pass_s.valid = 1'b1;
+        pass_s.data  = pass;
+        @(posedge clk);
+        while (!pass_s.ready) @(posedge clk);
+        @(negedge clk);
+      end
+    end
+    pass_s.valid = 1'b0;
+    while (expected.size() != 0) @(posedge clk);
+    $display("scale %s: %0.3f requests per quad, %0.3f pixels per clock", name,
+             real'(items - start_items) / real'(quads),
+             real'(quads * PPC) / real'(cycle - start_cycle));
+    $display("PERF geom_scale_%s_pixels_per_clock %0.3f", name,
+             real'(quads * PPC) / real'(cycle - start_cycle));
+  endtask
+
   // Watchdog
   initial begin
     repeat (TimeoutCycles) @(posedge clk);
@@ -433,6 +553,14 @@ module tb_afl_geom;
         $error("%0d outputs took %0d cycles at full rate", outputs, cycles);
       end
     end
+
+    // Request rates of downscales, one slot over a 256x128 destination
+    in_rate  = 100;
+    out_rate = 100;
+    run_downscale("2to1_5tap", 32'h2_0000, FILTER_5TAP);
+    run_downscale("4to1_5tap", 32'h4_0000, FILTER_5TAP);
+    run_downscale("2to1_2tap", 32'h2_0000, FILTER_2TAP);
+    run_downscale("4to1_1tap", 32'h4_0000, FILTER_1TAP);
 
     if (errors != 0) begin
       $fatal(1, "tb_afl_geom: %0d errors", errors);
