@@ -386,18 +386,21 @@ spacings of the pixel's column region and row region. Then
 Pu = sat33(floor(Q 2^(2 - sx - ty))), and Pv likewise from the y values.
 
 Mesh reads use the ``arid`` range of the mesh. For each pass the block reads
-point rows j(top) to j(bottom) + 1 and point columns i(left) to
-i(right) + 1, where top, bottom, left and right are the first and last rows
-and columns of the pass's pixels in the slot's destination rectangle, rounded
-out to whole 32-byte words, in bursts of at most 256 bytes that never cross
-4 KB. ``MeshAddr`` must be a multiple of 32 and ``SparseWarpMapSfcPad`` a
-multiple of 4 (ALIGNMENT otherwise). ``SparseWarpMapSfcPad`` must be at least
-N, and with ``NonFixedPatchEn`` 1 the regions must add up to the destination
-rectangle (MESH_CONFIG otherwise). Reads therefore stay inside the mesh's
-point rows of ``SparseWarpMapSfcPad`` points each. ``SparseWarpMapWidth`` and
-``SparseWarpMapHeight`` are not used. An error response on a mesh read ends
-the job with READ_BUS. The mesh of a pass is read while earlier passes run,
-so a mesh surface that changes during the job gives undefined results.
+point rows j(top) to j(bottom) and point columns i(left) to i(right), where
+top, bottom, left and right are the first and last rows and columns of the
+pass's pixels in the slot's destination rectangle. It also reads row
+j(bottom) + 1 when the spacing of the region holding the bottom row is above 1, and
+column i(right) + 1 likewise, because a point of weight zero is never needed.
+Each row is rounded out to whole 32-byte words and read in bursts of at most
+256 bytes that never cross 4 KB. ``MeshAddr`` must be a multiple of 32 and
+``SparseWarpMapSfcPad`` a multiple of 4 (ALIGNMENT otherwise).
+``SparseWarpMapSfcPad`` must be at least N, and with ``NonFixedPatchEn`` 1 the
+regions must add up to the destination rectangle (MESH_CONFIG otherwise).
+Reads therefore stay inside the mesh's point rows of ``SparseWarpMapSfcPad``
+points each. ``SparseWarpMapWidth`` and ``SparseWarpMapHeight`` are not used.
+An error response on a mesh read ends the job with READ_BUS. The mesh of a
+pass is read while earlier passes run, so a mesh surface that changes during
+the job gives undefined results.
 
 Tables
 ------
@@ -702,7 +705,7 @@ with c0 to c5 from ``GeoFilterCoeff2D``. With S = sum C P over the 25 taps,
 F = ``FilterAdjustFactor`` (256 means 1.0) and L = ``Log2CoeffSum``, a
 fixed-point component becomes g = floor((F S + 2^(7 + L)) / 2^(8 + L)),
 saturated to 20 bits. For an FP16 source S is the block floating point sum of
-step 5 above and g is F S 2^(E - 45 - L) rounded once to FP16.
+step 5 above and g is F S 2^(E - 37 - L) rounded once to FP16.
 
 Bit c of ``EdgeEnhanceEn`` turns component c (0 R or V, 1 G or Y, 2 B or U)
 into edge enhancement, which adds a cored and limited g to the center pixel P:
@@ -1355,3 +1358,41 @@ overlapping ARGB8 layers at 1:1 on a 512x256 frame, with 200 cycles of read
 latency and read data withheld a quarter of the time, the target is at least
 3.5 pixel-layers per clock. The same target holds for four overlapping 8-bit
 4:2:0 layers at 1:1 or upscale.
+
+spacing pixels per clock passes that wait on the mesh at start
+======= ================ =====================================
+1       2.32             all
+4       3.97             none
+16      3.97             none
+======= ================ =====================================
+
+At spacing 1 the mesh is 8 bytes per pixel. The mesh reads are limited to
+16 bursts of at most 256 bytes in flight, about 20 bytes per clock at that
+latency, so the walk waits on the mesh throughout such a pass.
+=======
+In scale mode the resampler filters one footprint per clock. A quad takes
+one footprint when the tap blocks of all its lanes fit one 8x5 footprint,
+and otherwise as many as it needs, like a warp quad. With whole-number
+steps the large build takes these footprints per quad:
+
+====== ====== ====== ======
+step   1 tap  2 taps 5 taps
+====== ====== ====== ======
+1:1    1      1      1
+2:1    1      1      2
+4:1    2      2      4
+====== ====== ====== ======
+
+A scale pass therefore runs at 4, 2 or 1 pixels per clock on the
+resampler's side. The small build takes one footprint per quad in every
+case but 5 taps at 4:1, which takes two. Downscales read more source bytes
+per output pixel, so the source reads usually set a lower rate.
+
+A warp quad whose pixels' tap blocks fit one footprint (see "Warp
+footprints") takes one clock, so perspective, affine and mesh passes run at
+PPC pixels per clock, and a quad split into n footprints takes n clocks. The
+mesh reads add to the source reads. With 200 clocks of read latency and the
+bus to itself, a mesh slot filling a 512x256 destination in 64x32 passes
+measures:
+
+======= ================ ==============================
