@@ -265,8 +265,9 @@ class afl_yuv_smoke_test extends afl_vpp_test;
 endclass
 
 // Four overlapping NV12 layers on a 512x256 frame under 200 cycles of read
-// latency, at 1:1 (+upscale=0) or 2x upscale (+upscale=1). Output data is
-// checked by yuv_smoke; this run measures pixel-layers per clock.
+// latency, at 1:1 (+upscale=0), 2x upscale (+upscale=1) or through an affine
+// warp rotating by about 3 degrees (+warp=1). Output data is checked by
+// yuv_smoke; this run measures pixel-layers per clock.
 class afl_perf_yuv_4layer_test extends afl_vpp_test;
   localparam int unsigned WIDTH = 512;
   localparam int unsigned HEIGHT = 256;
@@ -282,12 +283,17 @@ class afl_perf_yuv_4layer_test extends afl_vpp_test;
     bit [7:0] descriptor[];
     bit seen;
     bit upscale = 1'b0;
+    bit warp = 1'b0;
+    // cos and sin of 3 degrees in S7.24
+    int signed rotation[4] = '{16754286, -878047, 878047, 16754286};
     int unsigned taps = 1;
     longint unsigned cycles;
     string label;
     void'($value$plusargs("upscale=%d", upscale));
+    void'($value$plusargs("warp=%d", warp));
     void'($value$plusargs("cups_taps=%d", taps));
-    label = $sformatf("perf_yuv_4layer%s_%0dtap", upscale ? "_up" : "", taps == 2 ? 5 : 2);
+    label = $sformatf("perf_yuv_4layer%s%s_%0dtap", upscale ? "_up" : "", warp ? "_warp" : "",
+                      taps == 2 ? 5 : 2);
     env.mem.rd_latency = 200;
     env.mem.rvalid_hold_pct = 25;
     job.make_copy(WIDTH, HEIGHT);
@@ -306,6 +312,12 @@ class afl_perf_yuv_4layer_test extends afl_vpp_test;
         job.slots[s].k1 = 16'hA000;
       end
       job.slots[s].line_shape = 3'd3;
+      if (warp) begin
+        job.slots[s].geo_mode = 2'd2;
+        job.slots[s].filter_mode = 2'd1;
+        job.slots[s].filter_length_x = 2'd2;
+        job.slots[s].filter_length_y = 2'd2;
+      end
     end
     prepare(job);
     job.pack(descriptor);
@@ -313,6 +325,15 @@ class afl_perf_yuv_4layer_test extends afl_vpp_test;
       int unsigned base = DESC_SLOT_BASE + s * DESC_SLOT_SIZE;
       afl_job::put(descriptor, base + D_SLOT_CHROMAUPLENGTHX, D_SLOT_CHROMAUPLENGTHX_LSB, 2, taps);
       afl_job::put(descriptor, base + D_SLOT_CHROMAUPLENGTHY, D_SLOT_CHROMAUPLENGTHY_LSB, 2, taps);
+      if (warp) begin
+        afl_job::put(descriptor, base + D_SLOT_PERSPECTIVEMATRIX + 0, 0, 32, rotation[0]);
+        afl_job::put(descriptor, base + D_SLOT_PERSPECTIVEMATRIX + 4, 0, 32, rotation[1]);
+        afl_job::put(descriptor, base + D_SLOT_PERSPECTIVEMATRIX + 8, 0, 32, 8 << 14);
+        afl_job::put(descriptor, base + D_SLOT_PERSPECTIVEMATRIX + 12, 0, 32, rotation[2]);
+        afl_job::put(descriptor, base + D_SLOT_PERSPECTIVEMATRIX + 16, 0, 32, rotation[3]);
+        afl_job::put(descriptor, base + D_SLOT_PERSPECTIVEMATRIX + 20, 0, 32, 0);
+        afl_job::put(descriptor, base + D_SLOT_PERSPECTIVEMATRIX + 32, 0, 32, 1 << 28);
+      end
     end
     foreach (descriptor[i]) sb.image.poke(afl_addr_t'(job.desc_addr + i), descriptor[i]);
 
