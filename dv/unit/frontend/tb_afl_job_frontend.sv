@@ -649,6 +649,9 @@ module tb_afl_job_frontend;
     put_slot(3, `AFL_F(D_SLOT_SLOTCHROMASFCHPAD), 63);
     put_wide(DESC_SLOT_BASE + 3 * DESC_SLOT_SIZE + D_SLOT_PLANE1ADDR, 64'h43_0000);
     put_slot(3, `AFL_F(D_SLOT_PLANE1PITCH), 512);
+    // 2-tap chroma upsampling, so only the odd corner is wrong
+    put_slot(3, `AFL_F(D_SLOT_CHROMAUPLENGTHX), 1);
+    put_slot(3, `AFL_F(D_SLOT_CHROMAUPLENGTHY), 1);
     put_slot(3, `AFL_F(D_SLOT_DESTRECTTOP), 3);
     config_case(seq++, ERR_ODD_CORNER, 1, 3);
 
@@ -730,6 +733,7 @@ module tb_afl_job_frontend;
     put_slot(0, `AFL_F(D_SLOT_SLOTCHROMASFCHPAD), 127);
     put_wide(DESC_SLOT_BASE + D_SLOT_PLANE1ADDR, 64'h43_0000);
     put_slot(0, `AFL_F(D_SLOT_PLANE1PITCH), 1024);
+    put_slot(0, `AFL_F(D_SLOT_CHROMAUPLENGTHX), 1);
     store_image(DescB);
     base_image(32'hC000_0002);
     put_slot(0, `AFL_F(D_SLOT_TONEMAPEN), 1);
