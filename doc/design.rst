@@ -321,8 +321,9 @@ Only taps with a non-zero weight count when the planes stage sizes a window,
 and a 5-tap window starts one chroma row above the first row it needs when the
 rows allow it. With the default 5-tap filter and siting 0, an even luma row
 needs one chroma row and the odd row below it needs four, starting one row
-higher, so without that row every luma row refilled both windows and four
-NV12 layers at 1:1 fell to 3.48 pixel-layers per clock (3.58 with it).
+higher. Before these two rules every luma row of such a pass refilled both
+windows, and four NV12 layers at 1:1 with 5-tap upsampling reached 3.48
+pixel-layers per clock; with them they reach 3.58.
 
 ``afl_cups_plan`` turns the side field into taps: for each footprint column
 the five window columns and weights, relative to a span of nine columns that
