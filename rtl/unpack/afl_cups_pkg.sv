@@ -47,6 +47,18 @@ package afl_cups_pkg;
     logic       narrow;       // 16 pairs per window row (semi-planar, 10 to 16 bits)
   } afl_cups_fmt_t;
 
+  // Upsampler fields of a slot, picked when a footprint enters unpack
+  typedef struct packed {
+    afl_cups_fmt_t     fmt;
+    logic              replicate;
+    logic [1:0]        siting_x;
+    logic [1:0]        siting_y;
+    afl_filter_len_e   length_x;
+    afl_filter_len_e   length_y;
+    logic              coeff_override;
+    logic [19:0][15:0] coeff;
+  } afl_cups_slot_t;
+
   // Window read: which kept window it fills and the chroma box relative to it
   typedef struct packed {
     logic                           entry;
@@ -140,6 +152,19 @@ package afl_cups_pkg;
 
   // Helpers read only part of the format
   /* verilator lint_off UNUSEDSIGNAL */
+
+  function automatic afl_cups_slot_t cups_slot(input afl_slot_cfg_t slot);
+    afl_cups_slot_t fields;
+    fields.fmt = cups_format(slot.fmt.pixel_format);
+    fields.replicate = slot.ctrl.bit_pad_mode == BIT_PAD_MSB;
+    fields.siting_x = slot.fmt.chroma_loc_h;
+    fields.siting_y = slot.fmt.chroma_loc_v;
+    fields.length_x = slot.sclr.chroma_length_x;
+    fields.length_y = slot.sclr.chroma_length_y;
+    fields.coeff_override = slot.ctrl.cups_coeff_override;
+    fields.coeff = slot.cups_coeff;
+    return fields;
+  endfunction
 
   // Samples per window row
   function automatic int unsigned window_cols(input afl_cups_fmt_t fmt);

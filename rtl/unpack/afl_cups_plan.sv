@@ -1,34 +1,31 @@
 // Upsampler plan of a YUV luma footprint, from the position the planes stage
 // gave it in the kept windows. Every footprint column and row is mapped to its
-// luma position held the clamp box, so columns and rows outside the box get
-// the chroma of the nearest one held, like their luma.
+// luma position inside the clamp box, so columns and rows outside the box get
+// the chroma of the nearest one inside, like their luma.
 module afl_cups_plan
   import afl_pkg::*;
   import afl_cups_pkg::*;
 (
-           afl_cfg_if.unit                    cfg,
-    // Only the slot and the upsampler side fields are read
+    // The bit depth mode is the window's
     /* verilator lint_off UNUSEDSIGNAL */
-    input  afl_fp_data_t                      in,
+    input  afl_cups_slot_t                    slot,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  afl_cups_side_t                    side,
     input  afl_cups_win_t  [CUPS_ENTRIES-1:0] bounds,
     output afl_cups_plan_t                    plan
 );
 
+  // The window number of the bounds is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  afl_slot_cfg_t  slot_cfg;
-  afl_cups_win_t  box;
+  afl_cups_win_t box;
   /* verilator lint_on UNUSEDSIGNAL */
-  afl_cups_fmt_t  fmt;
-  afl_cups_side_t side;
-  afl_cups_pos_t  col_low;
-  afl_cups_pos_t  col_high;
-  afl_cups_pos_t  row_low;
-  afl_cups_pos_t  row_high;
+  afl_cups_fmt_t fmt;
+  afl_cups_pos_t col_low;
+  afl_cups_pos_t col_high;
+  afl_cups_pos_t row_low;
+  afl_cups_pos_t row_high;
 
-  assign slot_cfg = cfg.cfg.slot[in.slot];
-  assign fmt = cups_format(slot_cfg.fmt.pixel_format);
-  assign side = in.cups;
+  assign fmt = slot.fmt;
   assign box = bounds[side.top];
 
   function automatic afl_cups_pos_t clamp_pos(input afl_cups_pos_t value, input afl_cups_pos_t low,
@@ -69,15 +66,15 @@ module afl_cups_plan
       col_axis[c] = axis_taps(
         afl_cups_pos_t'(side.luma_x) + afl_cups_pos_t'(held),
         fmt.sub_x,
-        slot_cfg.fmt.chroma_loc_h,
-        slot_cfg.sclr.chroma_length_x,
-        slot_cfg.ctrl.cups_coeff_override,
-        slot_cfg.cups_coeff
+        slot.siting_x,
+        slot.length_x,
+        slot.coeff_override,
+        slot.coeff
       );
     end
     base = clamp_pos(
       col_axis[side.col_first].first + afl_cups_pos_t'(reach_low(
-        fmt.sub_x, slot_cfg.sclr.chroma_length_x
+        fmt.sub_x, slot.length_x
       )),
       col_low,
       col_high
@@ -96,10 +93,10 @@ module afl_cups_plan
       row_axis[r] = axis_taps(
         afl_cups_pos_t'(side.luma_y) + afl_cups_pos_t'(held),
         fmt.sub_y,
-        slot_cfg.fmt.chroma_loc_v,
-        slot_cfg.sclr.chroma_length_y,
-        slot_cfg.ctrl.cups_coeff_override,
-        slot_cfg.cups_coeff
+        slot.siting_y,
+        slot.length_y,
+        slot.coeff_override,
+        slot.coeff
       );
     end
   end

@@ -6,7 +6,10 @@ module afl_cups_window
   import afl_cups_pkg::*;
 (
     input logic           clk,
-          afl_cfg_if.unit cfg,
+    // Only the format and the bit depth mode are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input afl_cups_slot_t slot,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic         write,
     // The upsampler side fields belong to luma footprints
@@ -25,8 +28,8 @@ module afl_cups_window
   logic replicate;
   afl_cups_win_t window;
 
-  assign fmt = cups_format(cfg.cfg.slot[in.slot].fmt.pixel_format);
-  assign replicate = cfg.cfg.slot[in.slot].ctrl.bit_pad_mode == BIT_PAD_MSB;
+  assign fmt = slot.fmt;
+  assign replicate = slot.replicate;
   assign window = afl_cups_win_t'(in.rec[$bits(afl_cups_win_t)-1:0]);
 
   // Samples of one window row

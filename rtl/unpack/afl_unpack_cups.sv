@@ -29,23 +29,26 @@ module afl_unpack_cups
   assign comp_out.data = comp_out_data;
   assign comp_out_ready = comp_out.ready;
 
-  // Footprint input
+  // Footprint input. The slot's upsampler fields are picked here and ride
+  // through the skid buffer, which keeps the slot select out of the plan's
+  // path.
   logic data_valid;
   logic data_ready;
   afl_fp_data_t data;
+  afl_cups_slot_t slot_fields;
   logic window_read;
 
   afl_skid #(
-      .WIDTH($bits(afl_fp_data_t))
+      .WIDTH($bits(afl_cups_slot_t) + $bits(afl_fp_data_t))
   ) u_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (fp_in_valid),
       .in_ready (fp_in_ready),
-      .in_data  (fp_in_data),
+      .in_data  ({cups_slot(cfg.cfg.slot[fp_in_data.slot]), fp_in_data}),
       .out_valid(data_valid),
       .out_ready(data_ready),
-      .out_data (data)
+      .out_data ({slot_fields, data})
   );
 
   assign window_read = data.plane != '0;
@@ -57,7 +60,7 @@ module afl_unpack_cups
 
   afl_cups_window u_window (
       .clk   (clk),
-      .cfg   (cfg),
+      .slot  (slot_fields),
       .write (data_valid && data_ready && window_read),
       .in    (data),
       .u     (window_u),
@@ -87,8 +90,8 @@ module afl_unpack_cups
   );
 
   afl_cups_plan u_plan (
-      .cfg   (cfg),
-      .in    (data),
+      .slot  (slot_fields),
+      .side  (data.cups),
       .bounds(window_bounds),
       .plan  (plan)
   );
