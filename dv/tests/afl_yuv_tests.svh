@@ -135,7 +135,8 @@ virtual class afl_yuv_test extends afl_color_test;
     afl_slot_cfg slot;
     job.make_layer(index, format, img_width, img_height, src_x, src_y, dst_x, dst_y, width, height);
     slot = job.slots[index];
-    // even padded widths: ffmpeg 7.1 repacks the last chroma column of an odd-width P0xx frame wrongly
+    // Pad to an even width: for odd widths ffmpeg 7.1's P010 output differed from the layout in the
+    // last chroma column.
     slot.luma_wpad = (img_width + pad_x + 1) & ~1;
     slot.luma_hpad = img_height + pad_y;
     slot.chroma_wpad = afl_yuv_format::chroma_width(format, slot.luma_wpad);
