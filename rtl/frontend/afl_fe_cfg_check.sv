@@ -23,7 +23,7 @@ module afl_fe_cfg_check
     output logic                       slot_valid
 );
 
-  localparam int unsigned Codes = 18;
+  localparam int unsigned Codes = 20;
   localparam int unsigned CodeW = $clog2(Codes);
   localparam logic [7:0] FirstCode = 8'h10;
   localparam int unsigned StageCount = 5;
@@ -184,6 +184,7 @@ module afl_fe_cfg_check
   logic feature2_q;
   logic step2_q;
   logic conv2_q;
+  logic taps2_q;
   logic [COORD_W-1:0] chroma_w2;
   logic mesh2_q;
   logic mesh_regions_bad2_q;
@@ -255,6 +256,9 @@ module afl_fe_cfg_check
          slot1_q.step_y == '0 || slot1_q.step_y > STEP_MAX);
     conv2_q <= slot1_q.ctrl.filter_mode == FILTER_CONV2D &&
         (slot1_q.step_x != STEP_ONE || slot1_q.step_y != STEP_ONE);
+    taps2_q <= (slot1_q.ctrl.filter_mode == FILTER_LDC) == (slot1_q.ctrl.geo_mode == GEO_SCALE) ||
+        (slot1_q.ctrl.filter_mode inside {FILTER_LDC, FILTER_CONV2D} &&
+         (slot1_q.sclr.length_x != FILTER_5TAP || slot1_q.sclr.length_y != FILTER_5TAP));
   end
 
   // Mesh regions: widths and heights against the destination, cells per column region
@@ -326,9 +330,8 @@ module afl_fe_cfg_check
         (mesh_regions_bad2_q || (COORD_W + 3)'(slot2_q.ldc.map_pitch) <
          (COORD_W + 3)'(mesh_cells2_q[0]) + (COORD_W + 3)'(mesh_cells2_q[1]) +
          (COORD_W + 3)'(mesh_cells2_q[2]) + (COORD_W + 3)'(mesh_cells2_q[3]) + 1'b1);
-    err[bit_of(ERR_FP16_FILTER)] = fmt2_q.fp16 &&
-        (slot2_q.sclr.length_x != FILTER_1TAP || slot2_q.sclr.length_y != FILTER_1TAP ||
-         slot2_q.ctrl.fmt_mat_en || slot2_q.ctrl.eotf_en);
+    err[bit_of(ERR_FP16_FILTER)] = fmt2_q.fp16 && (slot2_q.ctrl.fmt_mat_en || slot2_q.ctrl.eotf_en);
+    err[bit_of(ERR_FILTER_TAPS)] = taps2_q;
     part3_q <= err;
   end
 
