@@ -137,6 +137,7 @@ class afl_slot_cfg;
   bit [3:0] mask;
 
   afl_slot_color color = new();
+  afl_slot_geom geom = new();
 
   function int unsigned plane_count();
     return format == FMT_NV12 ? 2 : 1;
@@ -259,6 +260,9 @@ class afl_job;
 
   afl_slot_cfg slots[MAX_SLOTS];
   afl_out_color color = new();
+
+  // Filter section: LDC table, 2D convolution, edge enhancement
+  afl_filter_cfg filter = new();
 
   function new(string name = "job");
     this.name = name;
@@ -499,6 +503,7 @@ class afl_job;
             32'((slot.plane_row_bytes(p) + 31) / 32 * 32 + 32 * $urandom_range(1, 0));
         slot.plane_addr[p] = heap.alloc(longint'(slot.plane_pitch[p]) * slot.plane_rows(p));
       end
+      slot.geom.place(heap, slot);
     end
   endfunction
 
@@ -525,6 +530,7 @@ class afl_job;
 
     // header and output
     put(image, D_HEADER_JOBTAG, 0, 32, tag);
+    filter.pack(image);
     put(image, D_OUT_OUTGROUNDMODE, D_OUT_OUTGROUNDMODE_LSB, D_OUT_OUTGROUNDMODE_WIDTH, round_mode);
     put(image, D_OUT_OUTGFP16HANDLEMODE, D_OUT_OUTGFP16HANDLEMODE_LSB,
         D_OUT_OUTGFP16HANDLEMODE_WIDTH, out_fp16_mode);
@@ -610,6 +616,7 @@ class afl_job;
       put(image, base + D_SLOT_FILTERLENGTHY, D_SLOT_FILTERLENGTHY_LSB, 2, slot.filter_length_y);
       put(image, base + D_SLOT_STEPX, 0, 32, slot.step_x);
       put(image, base + D_SLOT_STEPY, 0, 32, slot.step_y);
+      slot.geom.pack(image, base);
       put(image, base + D_SLOT_ALPHAK1, D_SLOT_ALPHAK1_LSB, 16, slot.k1);
       put(image, base + D_SLOT_ALPHAK2, D_SLOT_ALPHAK2_LSB, 16, slot.k2);
       put(image, base + D_SLOT_OVERRIDEA, D_SLOT_OVERRIDEA_LSB, 16, slot.override_a);
@@ -661,6 +668,7 @@ class afl_job;
   function void unpack(ref bit [7:0] image[]);
     int unsigned base;
     tag = 32'(get(image, D_HEADER_JOBTAG, 0, 32));
+    filter.unpack(image);
     round_mode = 2'(get(image, D_OUT_OUTGROUNDMODE, D_OUT_OUTGROUNDMODE_LSB, 2));
     out_fp16_mode = 2'(get(image, D_OUT_OUTGFP16HANDLEMODE, D_OUT_OUTGFP16HANDLEMODE_LSB, 2));
     subframe_en = 1'(get(image, D_OUT_SUBFRAMEEN, D_OUT_SUBFRAMEEN_LSB, 1));
@@ -738,6 +746,7 @@ class afl_job;
           2'(get(image, base + D_SLOT_FILTERLENGTHY, D_SLOT_FILTERLENGTHY_LSB, 2));
       slot.step_x = 32'(get(image, base + D_SLOT_STEPX, 0, 32));
       slot.step_y = 32'(get(image, base + D_SLOT_STEPY, 0, 32));
+      slot.geom.unpack(image, base);
       slot.k1 = 16'(get(image, base + D_SLOT_ALPHAK1, D_SLOT_ALPHAK1_LSB, 16));
       slot.k2 = 16'(get(image, base + D_SLOT_ALPHAK2, D_SLOT_ALPHAK2_LSB, 16));
       slot.override_a = 16'(get(image, base + D_SLOT_OVERRIDEA, D_SLOT_OVERRIDEA_LSB, 16));
@@ -784,6 +793,7 @@ class afl_job;
     foreach (slots[s]) begin
       afl_slot_cfg slot = slots[s];
       if (!slot.enable) continue;
+      slot.geom.load(image, slot);
       for (int unsigned p = 0; p < slot.plane_count(); p++)
       for (int unsigned y = 0; y < slot.plane_rows(p); y++)
       fill_source_row(image, slot, p,
@@ -818,6 +828,7 @@ class afl_job;
       for (int unsigned p = 0; p < slot.plane_count(); p++)
       mem.add_guard($sformatf("%s slot %0d plane %0d", name, s, p), slot.plane_addr[p],
                     longint'(slot.plane_pitch[p]) * slot.plane_rows(p), AFL_ACCESS_READ);
+      slot.geom.add_guards(mem, $sformatf("%s slot %0d", name, s), slot);
     end
   endfunction
 
@@ -896,6 +907,10 @@ class afl_job;
                    clear_bottom[i]
                    ));
     foreach (slots[s]) if (slots[s].enable) afl_log::info(name, slots[s].sprint(s));
+    foreach (slots[s])
+    if (slots[s].enable && (slots[s].geo_mode != GEO_SCALE || slots[s].filter_length_x != TAPS_1 ||
+                            slots[s].filter_length_y != TAPS_1))
+      afl_log::info(name, $sformatf("slot %0d: %s", s, slots[s].geom.sprint(slots[s])));
   endfunction
 
 endclass

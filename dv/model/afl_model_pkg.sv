@@ -10,10 +10,16 @@ package afl_model_pkg;
   typedef class afl_image;
   typedef class afl_color_tables;
   typedef class afl_ref_color;
+  typedef class afl_ref_source;
+  typedef class afl_job;
+  typedef class afl_slot_cfg;
   `include "afl_color_cfg.svh"
+  `include "afl_geom_cfg.svh"
   `include "afl_job.svh"
   `include "afl_ref_model.svh"
   `include "afl_ref_color.svh"
+  `include "afl_ref_geom.svh"
+  `include "afl_ref_filter.svh"
   `include "afl_scoreboard.svh"
 
 endpackage

@@ -12,6 +12,7 @@ class afl_ref_model;
   bit [2:0] warn_blender;
   int unsigned unsupported = 0;
   afl_ref_color color = new();
+  afl_ref_source sampler = new();
 
   static function bit [2:0] flags(bit [15:0] h);
     if (afl_fp16::is_nan(h)) return 3'b100;
@@ -25,24 +26,6 @@ class afl_ref_model;
 
   static function bit [15:0] read16(afl_image image, afl_addr_t address);
     return {image.read(afl_addr_t'(address + 1)), image.read(address)};
-  endfunction
-
-  // ------------------------------------------------------------------
-  // Source sampling, 1-tap
-
-  // Source column or row for destination offset d; fill is set outside [low, high)
-  static function int sample_position(longint unsigned low, longint unsigned high,
-                                      longint unsigned step, int unsigned d, output bit outside);
-    longint position = longint'(low) + longint'(d) * longint'(step) + ((longint'(step) - 65536) >>> 1);
-    longint whole = position >>> 16;
-    longint phase = (position >> 11) & 31;
-    longint index = whole + (phase >= 16 ? 1 : 0);
-    longint first = longint'(low >> 16);
-    longint last = longint'((high + 65535) >> 16) - 1;
-    outside = position < longint'(low) || position >= longint'(high);
-    if (index < first) index = first;
-    if (index > last) index = last;
-    return int'(index);
   endfunction
 
   // Widening of an n-bit sample
@@ -92,17 +75,8 @@ class afl_ref_model;
   // Source pixel for destination (x, y); fill marks a lane outside the source
   function void sample (afl_image image, afl_slot_cfg slot, int x, int y, output afl_rgba_t pixel,
                         output bit fill);
-    int unsigned dx = slot.flip_x ? slot.dst_right - 1 - x : x - slot.dst_left;
-    int unsigned dy = slot.flip_y ? slot.dst_bottom - 1 - y : y - slot.dst_top;
-    int unsigned along_x = slot.transpose ? dy : dx;
-    int unsigned along_y = slot.transpose ? dx : dy;
-    bit outside_x;
-    bit outside_y;
     afl_codes_t codes;
-    int column = sample_position(slot.src_left, slot.src_right, slot.step_x, along_x, outside_x);
-    int row = sample_position(slot.src_top, slot.src_bottom, slot.step_y, along_y, outside_y);
-    fill = slot.src_mask_fill && (outside_x || outside_y);
-    unpack(image, slot, column, row, codes);
+    sampler.sample(this, image, slot, x, y, codes, fill);
     color.in_color(slot, codes, pixel);
   endfunction
 
@@ -243,6 +217,7 @@ class afl_ref_model;
 
     warn_unpack  = 3'b000;
     warn_blender = 3'b000;
+    sampler.start(job);
     job.written_box(left, top, right, bottom);
     for (int y = top; y < bottom; y++) begin
       for (int x = left; x < right; x++) begin
