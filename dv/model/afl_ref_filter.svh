@@ -17,13 +17,41 @@ class afl_ref_filter;
   static shortint ten[BANDS][PHASES][10];
   static bit defaults_loaded = 1'b0;
 
+  // Whitespace-separated signed integers of a line; stops at the first word that is not one
+  static function int numbers(string line, output int values[12]);
+    int count = 0;
+    int position = 0;
+    while (position < line.len() && count < 12) begin
+      int start;
+      while (position < line.len() && (line[position] == " " || line[position] == "\n" ||
+                                       line[position] == "\t" || line[position] == "\r"))
+      position++;
+      if (position >= line.len()) break;
+      start = position;
+      while (position < line.len() && line[position] != " " && line[position] != "\n" &&
+             line[position] != "\t" && line[position] != "\r")
+      position++;
+      for (int i = start; i < position; i++)
+      if (!(line[i] inside {["0" : "9"]} || (i == start && line[i] == "-"))) return count;
+      if (line[start] == "-") values[count++] = -line.substr(start + 1, position - 1).atoi();
+      else values[count++] = line.substr(start, position - 1).atoi();
+    end
+    return count;
+  endfunction
+
+  static function bit has(string line, string text);
+    for (int i = 0; i + text.len() <= line.len(); i++)
+    if (line.substr(i, i + text.len() - 1) == text) return 1'b1;
+    return 1'b0;
+  endfunction
+
   static function void load_defaults();
     int file;
     string line;
     int taps = 0;
     int band = 0;
     int rows = 0;
-    int values[11];
+    int values[12];
     int count;
     if (defaults_loaded) return;
     file = $fopen(COEF_TABLE_FILE, "r");
@@ -34,32 +62,17 @@ class afl_ref_filter;
     while ($fgets(
         line, file
     ) > 0) begin
-      if ($sscanf(line, ".. table:: Default %d-tap coefficients, band %d:1", taps, band) == 2) begin
-        band = band == 1 ? 0 : band == 2 ? 1 : 2;
+      if (has(line, ".. table:: Default")) begin
+        taps = has(line, "10-tap") ? 10 : 5;
+        band = has(line, "band 1:1") ? 0 : has(line, "band 2:1") ? 1 : 2;
         continue;
       end
-      count = $sscanf(
-          line,
-          " %d %d %d %d %d %d %d %d %d %d %d",
-          values[0],
-          values[1],
-          values[2],
-          values[3],
-          values[4],
-          values[5],
-          values[6],
-          values[7],
-          values[8],
-          values[9],
-          values[10]
-      );
-      if (count == 6 && taps == 5) begin
-        for (int k = 0; k < 5; k++) five[band][values[0]][k] = shortint'(values[k+1]);
-        rows++;
-      end else if (count == 11 && taps == 10) begin
-        for (int k = 0; k < 10; k++) ten[band][values[0]][k] = shortint'(values[k+1]);
-        rows++;
-      end
+      count = numbers(line, values);
+      if (count != taps + 1 || values[0] < 0 || values[0] >= PHASES) continue;
+      for (int k = 0; k < taps; k++)
+      if (taps == 5) five[band][values[0]][k] = shortint'(values[k+1]);
+      else ten[band][values[0]][k] = shortint'(values[k+1]);
+      rows++;
     end
     $fclose(file);
     if (rows != 2 * BANDS * PHASES)

@@ -17,6 +17,8 @@ package afl_tests_pkg;
   `include "afl_error_tests.svh"
   `include "afl_reset_tests.svh"
   `include "afl_review_tests.svh"
+  `include "afl_scale_tests.svh"
+  `include "afl_warp_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -48,6 +50,20 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_queued_config_error_order_test)
     `AFL_ADD_TEST(afl_abort_idle_test)
     `AFL_ADD_TEST(afl_report_queue_test)
+    `AFL_ADD_TEST(afl_model_warp_selftest)
+    `AFL_ADD_TEST(afl_scale_taps_test)
+    `AFL_ADD_TEST(afl_scale_transpose_test)
+    `AFL_ADD_TEST(afl_scale_fp16_test)
+    `AFL_ADD_TEST(afl_scale_conv_test)
+    `AFL_ADD_TEST(afl_scale_bypass_test)
+    `AFL_ADD_TEST(afl_perf_scale_test)
+    `AFL_ADD_TEST(afl_warp_affine_test)
+    `AFL_ADD_TEST(afl_warp_perspective_test)
+    `AFL_ADD_TEST(afl_warp_invalid_test)
+    `AFL_ADD_TEST(afl_warp_edge_modes_test)
+    `AFL_ADD_TEST(afl_warp_mesh_test)
+    `AFL_ADD_TEST(afl_warp_mesh_errors_test)
+    `AFL_ADD_TEST(afl_perf_warp_test)
 `endif
   endfunction
 

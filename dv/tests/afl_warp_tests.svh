@@ -1,0 +1,389 @@
+// Warp tests: affine and perspective matrices, sparse mesh, edge modes, invalid positions, mesh
+// errors and warp rates
+
+virtual class afl_warp_test extends afl_resample_test;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // A warp slot reading an img_width x img_height image; the source rectangle is the image less
+  // `inset` pixels on each side, so clamped taps must stop at the rectangle and not the image
+  function void warp_layer(afl_job job, int unsigned index, bit [9:0] format, bit [1:0] geo_mode,
+                           int unsigned dst_x, int unsigned dst_y, int unsigned dst_width,
+                           int unsigned dst_height, int unsigned img_width, int unsigned img_height,
+                           int unsigned inset = 0);
+    afl_slot_cfg slot = job.slots[index];
+    job.make_layer(index, format, img_width, img_height, 0, 0, dst_x, dst_y, dst_width, dst_height);
+    slot.src_left = inset << 16;
+    slot.src_top = inset << 16;
+    slot.src_right = (img_width - inset) << 16;
+    slot.src_bottom = (img_height - inset) << 16;
+    if (inset > 0 && $urandom_range(1, 0)) begin
+      slot.src_left += $urandom_range(65535, 1);
+      slot.src_bottom -= $urandom_range(65535, 1);
+    end
+    slot.geo_mode = geo_mode;
+    slot.filter_mode = FILTER_LDC;
+    slot.filter_length_x = TAPS_5;
+    slot.filter_length_y = TAPS_5;
+    slot.filter_bypass = 1'b0;
+    slot.line_shape = 3'($urandom_range(3, 0));
+    slot.luma_wpad = img_width + $urandom_range(8, 0);
+    slot.luma_hpad = img_height + $urandom_range(2, 0);
+    slot.chroma_wpad = slot.luma_wpad;
+    slot.chroma_hpad = slot.luma_hpad;
+    slot.geom.pxlg_clamp = 1'($urandom_range(1, 0));
+    slot.override_r = 16'h3A00;
+    slot.override_g = 16'hB400;
+    slot.override_b = 16'h4100;
+    slot.override_a = 16'h6000;
+  endfunction
+
+  // Source position = centre_src + scale R(angle) (X - centre_dst) in pixel-centre coordinates
+  static function void rotation(real angle_degrees, real scale_x, real scale_y, real dst_cx,
+                                real dst_cy, real src_cx, real src_cy, output real value[6]);
+    real angle = angle_degrees * 3.14159265358979 / 180.0;
+    value[0] = scale_x * $cos(angle);
+    value[1] = -scale_y * $sin(angle);
+    value[3] = scale_x * $sin(angle);
+    value[4] = scale_y * $cos(angle);
+    value[2] = src_cx - value[0] * dst_cx - value[1] * dst_cy;
+    value[5] = src_cy - value[3] * dst_cx - value[4] * dst_cy;
+  endfunction
+
+  // Matrix of an affine map with w = g X + h Y + 1 (perspective when g or h is not 0)
+  static function void set_affine(afl_slot_cfg slot, real value[6], real g = 0.0, real h = 0.0);
+    real matrix[9] = '{value[0], value[1], value[2], value[3], value[4], value[5], g, h, 1.0};
+    slot.geom.ipt_mode = g != 0.0 || h != 0.0;
+    slot.geom.set_matrix(matrix);
+  endfunction
+
+  // Mesh over the slot's destination rectangle from an affine map and a ripple
+  static function void set_mesh(afl_slot_cfg slot, int unsigned columns, int unsigned rows,
+                                int unsigned log2_x, int unsigned log2_y, real value[6],
+                                real ripple);
+    slot.geom.set_mesh_regions(slot.dst_right - slot.dst_left, slot.dst_bottom - slot.dst_top,
+                               columns, rows, log2_x, log2_y, columns > 1 || rows > 1);
+    slot.geom.warp_points(value, ripple);
+  endfunction
+
+endclass
+
+// Rotations and scales by the affine matrix, default and random LDC coefficients
+class afl_warp_affine_test extends afl_warp_test;
+  function new();
+    super.new("warp_affine");
+  endfunction
+
+  virtual task run();
+    real angles[6] = '{0.0, 7.5, 19.0, 33.0, 90.0, 180.0};
+    real value [6];
+    slow_memory();
+    foreach (angles[i]) begin
+      afl_job job = output_job($sformatf("affine %0.1f degrees", angles[i]), 48, 30);
+      real scale = 0.7 + 0.15 * i;
+      warp_layer(job, 0, random_source_format(), GEO_MATRIX, 2, 1, 44, 28, 40, 32, i % 2 ? 3 : 0);
+      rotation(angles[i], scale, scale * 1.1, 22.0, 14.0, 20.0, 16.0, value);
+      set_affine(job.slots[0], value);
+      job.slots[0].src_mask_fill = 1'(i % 3 == 1);
+      if (i % 2) job.filter.random_ldc();
+      if (i == 5) job.slots[0].filter_bypass = 1'b1;
+      run_job(job);
+    end
+  endtask
+endclass
+
+// Perspective tilts, over a second layer
+class afl_warp_perspective_test extends afl_warp_test;
+  function new();
+    super.new("warp_perspective");
+  endfunction
+
+  virtual task run();
+    real value[6];
+    slow_memory();
+    for (int unsigned i = 0; i < 5; i++) begin
+      afl_job job = output_job($sformatf("perspective %0d", i), 52, 36);
+      real g = (real'($urandom_range(200, 0)) - 100.0) / 8000.0;
+      real h = (real'($urandom_range(200, 0)) - 100.0) / 6000.0;
+      job.make_layer(0, FMT_A8R8G8B8, 52, 36, 0, 0, 0, 0, 52, 36);
+      warp_layer(job, 1, random_source_format(), GEO_MATRIX, 3, 2, 46, 32, 48, 40, i % 2);
+      rotation(real'($urandom_range(40, 0)) - 20.0, 0.9, 1.0, 23.0, 16.0, 24.0, 20.0, value);
+      set_affine(job.slots[1], value, g, h);
+      job.source_over(1);
+      job.slots[1].k1 = 16'hE000;
+      job.slots[1].src_mask_fill = 1'(i % 2);
+      if (i == 3) job.filter.random_ldc();
+      run_job(job);
+    end
+  endtask
+endclass
+
+// Perspective with W <= 0 inside the rectangle, positions that saturate, affine positions far
+// outside U14.16, each under both edge modes
+class afl_warp_invalid_test extends afl_warp_test;
+  function new();
+    super.new("warp_invalid");
+  endfunction
+
+  virtual task run();
+    real value[6];
+    fast_memory();
+    for (int unsigned fill = 0; fill < 2; fill++) begin
+      afl_job job = output_job($sformatf("horizon, fill %0d", fill), 40, 32);
+      warp_layer(job, 0, random_source_format(), GEO_MATRIX, 0, 0, 40, 32, 36, 30, 2);
+      rotation(5.0, 1.0, 1.0, 20.0, 4.0, 18.0, 4.0, value);
+
+      // w falls to 0 at row 19 and is negative below; rows just above it saturate
+      set_affine(job.slots[0], value, 0.0, -1.0 / 19.5);
+      job.slots[0].src_mask_fill = 1'(fill);
+      run_job(job);
+
+      job = output_job($sformatf("w negative everywhere, fill %0d", fill), 24, 12);
+      warp_layer(job, 0, FMT_A8B8G8R8, GEO_MATRIX, 0, 0, 24, 12, 20, 10);
+      rotation(0.0, 1.0, 1.0, 0.0, 0.0, 0.0, 0.0, value);
+      set_affine(job.slots[0], value, 0.0, 0.0);
+      job.slots[0].geom.ipt_mode  = 1'b1;
+      job.slots[0].geom.matrix[8] = -32'sh1000_0000;
+      job.slots[0].src_mask_fill  = 1'(fill);
+      run_job(job);
+
+      job = output_job($sformatf("affine far outside, fill %0d", fill), 32, 16);
+      warp_layer(job, 0, random_source_format(), GEO_MATRIX, 0, 0, 32, 16, 24, 12, 1);
+      rotation(0.0, 1.0, 1.0, 0.0, 0.0, 0.0, 0.0, value);
+      set_affine(job.slots[0], value);
+      job.slots[0].geom.matrix[0] = 32'sh7FFF_FFFF;
+      job.slots[0].geom.matrix[2] = fill ? 32'sh7FFF_0000 : -32'sh7FFF_0000;
+      job.slots[0].geom.matrix[5] = 32'sh0004_0000;
+      job.slots[0].src_mask_fill  = 1'(fill);
+      run_job(job);
+    end
+  endtask
+endclass
+
+// A warp that samples outside its source rectangle, clamped (mode 0) and filled (mode 1), by matrix
+// and by mesh
+class afl_warp_edge_modes_test extends afl_warp_test;
+  function new();
+    super.new("warp_edge_modes");
+  endfunction
+
+  virtual task run();
+    real value[6];
+    fast_memory();
+    for (int unsigned fill = 0; fill < 2; fill++) begin
+      afl_job job = output_job($sformatf("matrix past the edges, fill %0d", fill), 44, 30);
+      warp_layer(job, 0, random_source_format(), GEO_MATRIX, 0, 0, 44, 30, 30, 20, 4);
+      rotation(12.0, 0.8, 0.8, 22.0, 15.0, 15.0, 10.0, value);
+      set_affine(job.slots[0], value);
+      job.slots[0].src_mask_fill = 1'(fill);
+      job.slots[0].k1 = 16'hFFFF;
+      run_job(job);
+
+      if (num_slots < MAX_SLOTS) continue;
+      job = output_job($sformatf("mesh past the edges, fill %0d", fill), 40, 28);
+      warp_layer(job, 0, random_source_format(), GEO_MESH, 2, 2, 36, 24, 28, 18, 3);
+      rotation(-8.0, 1.1, 1.0, 18.0, 12.0, 14.0, 9.0, value);
+      set_mesh(job.slots[0], 1, 1, 2, 2, value, 1.5);
+      job.slots[0].src_mask_fill = 1'(fill);
+      run_job(job);
+    end
+  endtask
+endclass
+
+// Mesh at spacings 1, 4 and 16, four by four regions with mixed spacings, narrow last cells, and
+// region fields that NonFixedPatchEn 0 ignores
+class afl_warp_mesh_test extends afl_warp_test;
+  function new();
+    super.new("warp_mesh");
+  endfunction
+
+  virtual task run();
+    real value[6];
+    int unsigned spacings[3] = '{0, 2, 4};
+    slow_memory();
+    foreach (spacings[i]) begin
+      afl_job job = output_job($sformatf("mesh spacing %0d", 1 << spacings[i]), 48, 34);
+      warp_layer(job, 0, random_source_format(), GEO_MESH, 1, 1, 45, 33, 44, 36, i);
+      rotation(6.0 * i, 0.9, 1.0, 22.0, 16.0, 22.0, 17.0, value);
+      set_mesh(job.slots[0], 1, 1, spacings[i], spacings[i], value, 0.8);
+      if (i == 1) begin
+        job.slots[0].geom.hor_region_num  = 2'd3;
+        job.slots[0].geom.region_width[0] = 3;
+      end
+      job.slots[0].src_mask_fill = 1'(i % 2);
+      run_job(job);
+    end
+
+    begin
+      afl_job job = output_job("mesh 4x4 regions", 60, 40);
+      afl_slot_cfg slot;
+      warp_layer(job, 0, random_source_format(), GEO_MESH, 0, 0, 60, 40, 56, 40, 1);
+      slot = job.slots[0];
+      rotation(-11.0, 1.0, 0.95, 30.0, 20.0, 28.0, 20.0, value);
+      slot.geom.nonfixed_patch = 1'b1;
+      slot.geom.hor_region_num = 2'd3;
+      slot.geom.ver_region_num = 2'd3;
+      slot.geom.region_width   = '{13, 16, 7, 24};
+      slot.geom.region_height  = '{5, 12, 17, 6};
+      slot.geom.log2_hor_space = '{2, 4, 0, 3};
+      slot.geom.log2_ver_space = '{1, 3, 4, 2};
+      slot.geom.size_mesh();
+      slot.geom.warp_points(value, 1.2);
+      job.make_layer(1, FMT_A8B8G8R8, 60, 40, 0, 0, 0, 0, 60, 40);
+      job.source_over(1);
+      job.slots[1].k1 = 16'h4000;
+      run_job(job);
+    end
+  endtask
+endclass
+
+// Mesh read errors end the job in READ_BUS; mesh and filter configuration errors are refused
+class afl_warp_mesh_errors_test extends afl_warp_test;
+  function new();
+    super.new("warp_mesh_errors");
+  endfunction
+
+  function afl_job mesh_job(string job_name);
+    afl_job job = output_job(job_name, 40, 24);
+    real value[6];
+    warp_layer(job, 0, FMT_A8R8G8B8, GEO_MESH, 0, 0, 40, 24, 40, 24);
+    rotation(3.0, 1.0, 1.0, 20.0, 12.0, 20.0, 12.0, value);
+    set_mesh(job.slots[0], 2, 2, 2, 2, value, 0.5);
+    return job;
+  endfunction
+
+  task run_read_error(bit [1:0] resp);
+    afl_job job = mesh_job(resp == AFL_RESP_SLVERR ? "mesh SLVERR" : "mesh DECERR");
+    afl_slot_cfg slot = job.slots[0];
+    prepare(job);
+    env.mem.add_rd_error("mesh rows",
+                         afl_addr_t'(slot.geom.mesh_addr + MESH_POINT_BYTES * slot.geom.mesh_pad),
+                         MESH_POINT_BYTES * slot.geom.mesh_pad, resp);
+    ring(job);
+    check_report(job, END_BUS, ERR_READ_BUS);
+    env.mem.wait_idle(10000);
+    env.mem.clear_errors();
+    sb.expect_partial(job, 1'b0);
+    check_irq(IRQ_ERROR);
+    env.apb.write_check(REG_WARN, 32'hFFFF_FFFF);
+    sb.check(job.name);
+  endtask
+
+  virtual task run();
+    afl_job job;
+    fast_memory();
+    if (num_slots < MAX_SLOTS) begin
+      run_config_error(mesh_job("mesh in the small build"), ERR_FEATURE, 1'b1, 3'd0);
+      run_small_job("after the refused mesh");
+      return;
+    end
+
+    run_read_error(AFL_RESP_SLVERR);
+    run_small_job("after SLVERR");
+    run_read_error(AFL_RESP_DECERR);
+    run_small_job("after DECERR");
+
+    // regions that do not add up to the destination rectangle
+    job = mesh_job("mesh regions too narrow");
+    job.slots[0].geom.region_width[1] -= 1;
+    run_config_error(job, ERR_MESH_CONFIG, 1'b1, 3'd0);
+    job = mesh_job("mesh regions too tall");
+    job.slots[0].geom.region_height[0] += 2;
+    run_config_error(job, ERR_MESH_CONFIG, 1'b1, 3'd0);
+
+    // pad below the point count, pad not a multiple of 4, base not a multiple of 32
+    job = mesh_job("mesh pad too small");
+    job.slots[0].geom.mesh_pad = job.slots[0].geom.mesh_width - 1;
+    run_config_error(job, ERR_MESH_CONFIG, 1'b1, 3'd0);
+    job = mesh_job("mesh pad not a multiple of 4");
+    job.slots[0].geom.mesh_pad = job.slots[0].geom.mesh_width + 1;
+    run_config_error(job, ERR_ALIGNMENT, 1'b1, 3'd0);
+    job = mesh_job("mesh base misaligned");
+    job.place(heap);
+    job.slots[0].geom.mesh_addr += 16;
+    run_config_error(job, ERR_ALIGNMENT, 1'b1, 3'd0, 1'b1);
+
+    // filter modes and lengths against the geometry mode
+    job = mesh_job("LDC with 2-tap lengths");
+    job.slots[0].filter_length_x = TAPS_2;
+    run_config_error(job, ERR_FILTER_TAPS, 1'b1, 3'd0);
+    job = mesh_job("polyphase filter on a warp");
+    job.slots[0].filter_mode = FILTER_POLYPHASE;
+    run_config_error(job, ERR_FILTER_TAPS, 1'b1, 3'd0);
+    job = output_job("LDC filter in scale mode", 20, 10);
+    scale_layer(job, 2, FMT_A8R8G8B8, 0, 0, 20, 10, 20 << 16, 10 << 16, TAPS_5, TAPS_5);
+    job.slots[2].filter_mode = FILTER_LDC;
+    run_config_error(job, ERR_FILTER_TAPS, 1'b1, 3'd2);
+    job = output_job("convolution with 10 taps", 20, 10);
+    scale_layer(job, 1, FMT_A8R8G8B8, 0, 0, 20, 10, 20 << 16, 10 << 16, TAPS_10, TAPS_5);
+    job.slots[1].filter_mode = FILTER_CONV;
+    run_config_error(job, ERR_FILTER_TAPS, 1'b1, 3'd1);
+    job = output_job("convolution at 2:1", 20, 10);
+    scale_layer(job, 1, FMT_A8R8G8B8, 0, 0, 20, 10, 40 << 16, 20 << 16, TAPS_5, TAPS_5);
+    job.slots[1].filter_mode = FILTER_CONV;
+    run_config_error(job, ERR_CONV_RATIO, 1'b1, 3'd1);
+    run_small_job("after the refused configurations");
+  endtask
+endclass
+
+// Warp rates: affine at 1:1 with a small rotation, then the mesh at spacings 1, 4 and 16 under
+// 200 cycles of latency. The mesh is read ahead, so a mesh warp must keep within 10 % of the same
+// warp by matrix, which needs no reads besides the pixels.
+class afl_perf_warp_test extends afl_warp_test;
+  localparam int unsigned WIDTH = 256;
+  localparam int unsigned HEIGHT = 128;
+  localparam real MESH_SHARE = 0.9;
+
+  function new();
+    super.new("perf_warp");
+    watchdog_cycles = 8000000;
+  endfunction
+
+  function afl_job warp_frame(string job_name, bit [1:0] geo_mode, int unsigned log2_space);
+    afl_job job = output_job(job_name, WIDTH, HEIGHT, FMT_A8R8G8B8);
+    real value[6];
+    job.alpha_fill_mode = FILL_OPAQUE;
+    warp_layer(job, 0, FMT_A8R8G8B8, geo_mode, 0, 0, WIDTH, HEIGHT, WIDTH + 8, HEIGHT + 8);
+    job.slots[0].line_shape = 3'd1;
+    job.slots[0].geom.pxlg_clamp = 1'b1;
+    rotation(4.0, 1.0, 1.0, WIDTH / 2, HEIGHT / 2, WIDTH / 2 + 4, HEIGHT / 2 + 4, value);
+    if (geo_mode == GEO_MATRIX) set_affine(job.slots[0], value);
+    else set_mesh(job.slots[0], 1, 1, log2_space, log2_space, value, 0.0);
+    return job;
+  endfunction
+
+  virtual task run();
+    afl_job job;
+    longint unsigned cycles;
+    real matrix_rate;
+    real rate;
+    int unsigned spacings[3] = '{0, 2, 4};
+    slow_memory();
+    env.mem.awready_stall_pct = 10;
+    env.mem.wready_stall_pct = 10;
+
+    job = warp_frame("affine rotation 4 degrees", GEO_MATRIX, 0);
+    prepare(job);
+    timed_job(job, "warp_affine", cycles);
+    matrix_rate = real'(WIDTH * HEIGHT) / real'(cycles);
+    env.perf.report("warp_affine_pixels_per_clock", matrix_rate);
+
+    if (num_slots < MAX_SLOTS) return;
+    foreach (spacings[i]) begin
+      job = warp_frame($sformatf("mesh spacing %0d", 1 << spacings[i]), GEO_MESH, spacings[i]);
+      prepare(job);
+      timed_job(job, "warp_mesh", cycles);
+      rate = real'(WIDTH * HEIGHT) / real'(cycles);
+      env.perf.report($sformatf("warp_mesh_spacing_%0d_pixels_per_clock", 1 << spacings[i]), rate);
+      afl_log::check(rate >= MESH_SHARE * matrix_rate, name, $sformatf(
+                     "mesh spacing %0d: %0.3f pixels per clock, below %0.0f %% of the matrix warp's %0.3f",
+                     1 << spacings[i],
+                     rate,
+                     100.0 * MESH_SHARE,
+                     matrix_rate
+                     ));
+    end
+  endtask
+endclass
