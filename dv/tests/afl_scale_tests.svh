@@ -540,3 +540,61 @@ class afl_model_warp_selftest extends afl_model_selftest;
     check_filters();
   endtask
 endclass
+// One scale-mode slot from plusargs, for reducing a failure to a short case:
+// +taps_x=N +taps_y=N (length codes), +src_w=N +src_h=N over a 16x8 destination, +format=N (index
+// into the scale formats), +bypass=1, +mode=N (filter mode), +transpose=1, +flips=N, +override=1
+class afl_scale_one_test extends afl_resample_test;
+  function new();
+    super.new("scale_one");
+  endfunction
+
+  function int unsigned arg(string key, int unsigned fallback);
+    int unsigned value = fallback;
+    void'($value$plusargs({key, "=%d"}, value));
+    return value;
+  endfunction
+
+  virtual task run();
+    afl_job job = output_job("scale_one", 16, 8);
+    afl_slot_cfg slot = job.slots[0];
+    int unsigned width = arg("src_w", 32);
+    int unsigned height = arg("src_h", 8);
+    int unsigned flips = arg("flips", 0);
+    scale_layer(job, 0, SCALE_FORMATS[arg("format", 0)], 0, 0, 16, 8, width << 16, height << 16,
+                2'(arg("taps_x", TAPS_2)), 2'(arg("taps_y", TAPS_1)), 1'(arg("transpose", 0)),
+                1'(flips), 1'(flips >> 1));
+    slot.src_left = 5 << 16;
+    slot.src_top = 5 << 16;
+    slot.src_right = (5 + width) << 16;
+    slot.src_bottom = (5 + height) << 16;
+    slot.filter_bypass = 1'(arg("bypass", 0));
+    slot.filter_mode = 2'(arg("mode", FILTER_POLYPHASE));
+    slot.geom.pxlg_clamp = 1'b1;
+    job.filter.filter_override = 1'(arg("override", 0));
+    run_job(job);
+    for (int row = 4; row < 7; row++)
+      for (int column = 3; column < 9; column++) begin
+        afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + row * slot.plane_pitch[0] +
+                                       column * format_bytes(
+            slot.format
+        ));
+        afl_log::info(name, $sformatf(
+                      "source (%0d, %0d) bytes %02h %02h %02h %02h",
+                      column,
+                      row,
+                      sb.image.read(
+                          address
+                      ),
+                      sb.image.read(
+                          address + 1
+                      ),
+                      sb.image.read(
+                          address + 2
+                      ),
+                      sb.image.read(
+                          address + 3
+                      )
+                      ));
+      end
+  endtask
+endclass

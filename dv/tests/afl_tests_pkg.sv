@@ -64,6 +64,8 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_warp_mesh_test)
     `AFL_ADD_TEST(afl_warp_mesh_errors_test)
     `AFL_ADD_TEST(afl_perf_warp_test)
+    `AFL_ADD_TEST(afl_scale_one_test)
+    `AFL_ADD_TEST(afl_warp_one_test)
 `endif
   endfunction
 

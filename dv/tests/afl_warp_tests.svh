@@ -295,7 +295,7 @@ class afl_warp_mesh_errors_test extends afl_warp_test;
 
     // pad below the point count, pad not a multiple of 4, base not a multiple of 32
     job = mesh_job("mesh pad too small");
-    job.slots[0].geom.mesh_pad = job.slots[0].geom.mesh_width - 1;
+    job.slots[0].geom.mesh_pad = (job.slots[0].geom.mesh_width - 1) / 4 * 4;
     run_config_error(job, ERR_MESH_CONFIG, 1'b1, 3'd0);
     job = mesh_job("mesh pad not a multiple of 4");
     job.slots[0].geom.mesh_pad = job.slots[0].geom.mesh_width + 1;
@@ -385,5 +385,60 @@ class afl_perf_warp_test extends afl_warp_test;
                      matrix_rate
                      ));
     end
+  endtask
+endclass
+
+// One warp slot from plusargs, for reducing a failure to a short case: +angle=DEGREES,
+// +scale=PERCENT, +perspective=1, +mesh=LOG2SPACING, +fill=1, +inset=N, +format=N, +bypass=1
+class afl_warp_one_test extends afl_warp_test;
+  function new();
+    super.new("warp_one");
+  endfunction
+
+  function int unsigned arg(string key, int unsigned fallback);
+    int unsigned value = fallback;
+    void'($value$plusargs({key, "=%d"}, value));
+    return value;
+  endfunction
+
+  virtual task run();
+    afl_job job = output_job("warp_one", 16, 8);
+    afl_slot_cfg slot = job.slots[0];
+    int unsigned mesh = arg("mesh", 8);
+    real scale = real'(arg("scale", 100)) / 100.0;
+    real value[6];
+    warp_layer(job, 0, SCALE_FORMATS[arg("format", 0)], mesh < 8 ? GEO_MESH : GEO_MATRIX, 0, 0, 16,
+               8, 24, 16, arg("inset", 0));
+    rotation(real'(arg("angle", 0)), scale, scale, 8.0, 4.0, 12.0, 8.0, value);
+    if (mesh < 8) set_mesh(slot, 1, 1, mesh, mesh, value, 0.0);
+    else set_affine(slot, value, 0.0, arg("perspective", 0) ? 0.01 : 0.0);
+    slot.src_mask_fill   = 1'(arg("fill", 0));
+    slot.filter_bypass   = 1'(arg("bypass", 0));
+    slot.geom.pxlg_clamp = 1'b1;
+    run_job(job);
+    for (int row = 0; row < 6; row++)
+      for (int column = 0; column < 7; column++) begin
+        afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + row * slot.plane_pitch[0] +
+                                       column * format_bytes(
+            slot.format
+        ));
+        afl_log::info(name, $sformatf(
+                      "source (%0d, %0d) bytes %02h %02h %02h %02h",
+                      column,
+                      row,
+                      sb.image.read(
+                          address
+                      ),
+                      sb.image.read(
+                          address + 1
+                      ),
+                      sb.image.read(
+                          address + 2
+                      ),
+                      sb.image.read(
+                          address + 3
+                      )
+                      ));
+      end
   endtask
 endclass
