@@ -134,6 +134,28 @@ virtual class afl_resample_test extends afl_vpp_test;
   // ------------------------------------------------------------------
   // Running
 
+  // After a job that differs from the model, memory is taken as the new expectation, so the
+  // next job of the test is judged on its own bytes
+  task finish_job(afl_job job, bit [4:0] irq_care = IRQ_EVENTS);
+    int unsigned errors = afl_log::error_count;
+    super.finish_job(job, irq_care);
+    if (afl_log::error_count != errors) resync(job);
+  endtask
+
+  function void resync(afl_job job);
+    afl_byte_map_t written;
+    afl_addr_t address;
+    sb.predict(job, written);
+    if (written.first(address))
+      do sb.image.expected[address] = env.mem.peek(address); while (written.next(address));
+  endfunction
+
+  task run_job(afl_job job);
+    prepare(job);
+    ring(job);
+    finish_job(job);
+  endtask
+
   function void slow_memory();
     env.mem.rd_latency = 200;
     env.mem.rvalid_hold_pct = 25;
@@ -239,6 +261,7 @@ class afl_scale_fp16_test extends afl_resample_test;
     afl_job job = output_job(job_name, 36, 20);
     int unsigned width = 32;
     int unsigned height = 18;
+    int unsigned errors;
     scale_layer(job, 0, FMT_RGBA16F, 2, 1, width, height, longint'($rtoi(
                 real'(width) * ratio * 65536.0)), longint'($rtoi(real'(height) * ratio * 65536.0)),
                 length_x, length_y);
@@ -269,7 +292,9 @@ class afl_scale_fp16_test extends afl_resample_test;
     sb.expect_job(job);
     check_irq(IRQ_DONE);
     env.apb.write_check(REG_WARN, 32'hFFFF_FFFF);
+    errors = afl_log::error_count;
     sb.check(job.name);
+    if (afl_log::error_count != errors) resync(job);
   endtask
 
   virtual task run();
