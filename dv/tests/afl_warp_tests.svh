@@ -94,6 +94,39 @@ class afl_warp_affine_test extends afl_warp_test;
   endtask
 endclass
 
+// FP16 sources through the LDC filter: large, tiny and special values under each handling mode
+class afl_warp_fp16_test extends afl_warp_test;
+  function new();
+    super.new("warp_fp16");
+  endfunction
+
+  virtual task run();
+    real value[6];
+    int unsigned errors;
+    fast_memory();
+    for (int unsigned mode = 0; mode < 3; mode++) begin
+      afl_job job = output_job($sformatf("fp16 LDC mode %0d", mode), 36, 20);
+      warp_layer(job, 0, FMT_RGBA16F, GEO_MATRIX, 1, 1, 34, 18, 30, 24, 1);
+      rotation(9.0 + 20.0 * mode, 0.85, 0.9, 17.0, 9.0, 15.0, 12.0, value);
+      set_affine(job.slots[0], value, 0.0, mode == 2 ? 0.004 : 0.0);
+      job.slots[0].fp16_mode = 2'(mode);
+      job.out_fp16_mode = 2'd0;
+      if (mode == 1) job.filter.random_ldc();
+      prepare(job);
+      fill_half_plane(job.slots[0], mode == 0 ? 4 : 20);
+      ring(job);
+      check_report(job, END_DONE);
+      env.mem.wait_idle(10000);
+      sb.expect_job(job);
+      check_irq(IRQ_DONE);
+      env.apb.write_check(REG_WARN, 32'hFFFF_FFFF);
+      errors = afl_log::error_count;
+      sb.check(job.name);
+      if (afl_log::error_count != errors) resync(job);
+    end
+  endtask
+endclass
+
 // Perspective tilts, over a second layer
 class afl_warp_perspective_test extends afl_warp_test;
   function new();
@@ -440,5 +473,50 @@ class afl_warp_one_test extends afl_warp_test;
                       )
                       ));
       end
+  endtask
+endclass
+
+// One cache way for a line shape: NV12 slots of shape 0 take every way but one, and the ARGB8
+// slot of shape 1 or 2 warps and scales with the one left. The NV12 slots are culled by a clear
+// rectangle, so they count as streams for the division of ways and never read a pixel.
+class afl_cache_one_way_test extends afl_warp_test;
+  function new();
+    super.new("cache_one_way");
+  endfunction
+
+  function afl_job one_way_job(string job_name, bit [2:0] shape);
+    afl_job job = output_job(job_name, 64, 40);
+    int unsigned last = num_slots - 1;
+    job.set_clear(0, 0, 0, 64, 40);
+    for (int unsigned s = 0; s < last; s++) begin
+      job.make_layer(s, FMT_NV12, 64, 40, 0, 0, 0, 0, 64, 40);
+      job.slots[s].clear_mask = 8'h01;
+      job.slots[s].line_shape = 3'd0;
+    end
+    return job;
+  endfunction
+
+  virtual task run();
+    real value[6];
+    int unsigned last = num_slots - 1;
+    slow_memory();
+    for (int unsigned shape = 1; shape <= 2; shape++) begin
+      afl_job job = one_way_job($sformatf("one way, shape %0d, 1 tap at 2:1", shape), 3'(shape));
+      scale_layer(job, last, FMT_A8R8G8B8, 0, 0, 64, 40, 128 << 16, 80 << 16, TAPS_1, TAPS_1);
+      job.slots[last].line_shape = 3'(shape);
+      run_job(job);
+
+      job = one_way_job($sformatf("one way, shape %0d, warp", shape), 3'(shape));
+      warp_layer(job, last, FMT_A8R8G8B8, GEO_MATRIX, 0, 0, 64, 40, 72, 48, 1);
+      rotation(17.0, 1.1, 1.1, 32.0, 20.0, 36.0, 24.0, value);
+      set_affine(job.slots[last], value);
+      job.slots[last].line_shape = 3'(shape);
+      run_job(job);
+
+      job = one_way_job($sformatf("one way, shape %0d, 5 taps at 2:1", shape), 3'(shape));
+      scale_layer(job, last, FMT_A8B8G8R8, 0, 0, 64, 40, 128 << 16, 80 << 16, TAPS_5, TAPS_5);
+      job.slots[last].line_shape = 3'(shape);
+      run_job(job);
+    end
   endtask
 endclass
