@@ -8,7 +8,7 @@ localparam int unsigned BANDS = 3;
 localparam string COEF_TABLE_FILE = "doc/rsmp_coef_tables.rst.inc";
 
 // Exponent offset of an FP16 2D convolution result, F S 2^(E - offset - L)
-localparam int CONV_HALF_OFFSET = 45;
+localparam int CONV_HALF_OFFSET = 37;
 
 class afl_ref_filter;
 

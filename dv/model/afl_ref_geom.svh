@@ -17,13 +17,21 @@ class afl_ref_geom;
   // ------------------------------------------------------------------
   // Scale mode
 
-  // Destination offsets along source X and Y after flips and transpose
+  // Destination offsets along source X and Y. Transpose picks the destination axis that maps to
+  // each source axis, and each flip reverses the axis that maps to its own source axis.
   static function void scale_offsets(afl_slot_cfg slot, int x, int y, output int along_x,
                                      output int along_y);
-    int dx = slot.flip_x ? int'(slot.dst_right) - 1 - x : x - int'(slot.dst_left);
-    int dy = slot.flip_y ? int'(slot.dst_bottom) - 1 - y : y - int'(slot.dst_top);
-    along_x = slot.transpose ? dy : dx;
-    along_y = slot.transpose ? dx : dy;
+    int across = x - int'(slot.dst_left);
+    int down = y - int'(slot.dst_top);
+    int across_flipped = int'(slot.dst_right) - 1 - x;
+    int down_flipped = int'(slot.dst_bottom) - 1 - y;
+    if (slot.transpose) begin
+      along_x = slot.flip_x ? down_flipped : down;
+      along_y = slot.flip_y ? across_flipped : across;
+    end else begin
+      along_x = slot.flip_x ? across_flipped : across;
+      along_y = slot.flip_y ? down_flipped : down;
+    end
   endfunction
 
   // U14.16 position p of destination offset d; column i has its center at i
