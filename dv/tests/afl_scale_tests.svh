@@ -131,6 +131,21 @@ virtual class afl_resample_test extends afl_vpp_test;
     endcase
   endfunction
 
+  // Prints a 6x5 block of source pixels from (left, top), for reducing a failure
+  function void dump_source(afl_slot_cfg slot, int left, int top);
+    for (int row = top; row < top + 5; row++)
+    for (int column = left; column < left + 6; column++) begin
+      afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + row * slot.plane_pitch[0] +
+                                       column * format_bytes(
+          slot.format
+      ));
+      string bytes = "";
+      for (int b = 0; b < format_bytes(slot.format); b++)
+      bytes = {bytes, $sformatf(" %02h", sb.image.read(afl_addr_t'(address + b)))};
+      afl_log::info(name, $sformatf("source (%0d, %0d) bytes%s", column, row, bytes));
+    end
+  endfunction
+
   // ------------------------------------------------------------------
   // Running
 
@@ -567,7 +582,9 @@ class afl_model_warp_selftest extends afl_model_selftest;
 endclass
 // One scale-mode slot from plusargs, for reducing a failure to a short case:
 // +taps_x=N +taps_y=N (length codes), +src_w=N +src_h=N over a 16x8 destination, +format=N (index
-// into the scale formats), +bypass=1, +mode=N (filter mode), +transpose=1, +flips=N, +override=1
+// into the scale formats), +bypass=1, +mode=N (filter mode), +transpose=1, +flips=N, +override=1,
+// +clamp=0, +fraction_x=N +fraction_y=N (added to the source corners, in 2^-16), +dump_x=N
+// +dump_y=N (corner of the source pixels printed)
 class afl_scale_one_test extends afl_resample_test;
   function new();
     super.new("scale_one");
@@ -594,32 +611,13 @@ class afl_scale_one_test extends afl_resample_test;
     slot.src_bottom = (5 + height) << 16;
     slot.filter_bypass = 1'(arg("bypass", 0));
     slot.filter_mode = 2'(arg("mode", FILTER_POLYPHASE));
-    slot.geom.pxlg_clamp = 1'b1;
+    slot.geom.pxlg_clamp = 1'(arg("clamp", 1));
+    slot.src_left += arg("fraction_x", 0);
+    slot.src_top += arg("fraction_y", 0);
+    slot.src_right += arg("fraction_x", 0);
+    slot.src_bottom += arg("fraction_y", 0);
     job.filter.filter_override = 1'(arg("override", 0));
     run_job(job);
-    for (int row = 4; row < 7; row++)
-      for (int column = 3; column < 9; column++) begin
-        afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + row * slot.plane_pitch[0] +
-                                       column * format_bytes(
-            slot.format
-        ));
-        afl_log::info(name, $sformatf(
-                      "source (%0d, %0d) bytes %02h %02h %02h %02h",
-                      column,
-                      row,
-                      sb.image.read(
-                          address
-                      ),
-                      sb.image.read(
-                          address + 1
-                      ),
-                      sb.image.read(
-                          address + 2
-                      ),
-                      sb.image.read(
-                          address + 3
-                      )
-                      ));
-      end
+    dump_source(slot, int'(arg("dump_x", 3)), int'(arg("dump_y", 4)));
   endtask
 endclass

@@ -449,30 +449,7 @@ class afl_warp_one_test extends afl_warp_test;
     slot.filter_bypass   = 1'(arg("bypass", 0));
     slot.geom.pxlg_clamp = 1'b1;
     run_job(job);
-    for (int row = 0; row < 6; row++)
-      for (int column = 0; column < 7; column++) begin
-        afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + row * slot.plane_pitch[0] +
-                                       column * format_bytes(
-            slot.format
-        ));
-        afl_log::info(name, $sformatf(
-                      "source (%0d, %0d) bytes %02h %02h %02h %02h",
-                      column,
-                      row,
-                      sb.image.read(
-                          address
-                      ),
-                      sb.image.read(
-                          address + 1
-                      ),
-                      sb.image.read(
-                          address + 2
-                      ),
-                      sb.image.read(
-                          address + 3
-                      )
-                      ));
-      end
+    dump_source(slot, int'(arg("dump_x", 0)), int'(arg("dump_y", 0)));
   endtask
 endclass
 
