@@ -36,6 +36,13 @@ virtual class afl_resample_test extends afl_vpp_test;
     return job;
   endfunction
 
+  // PxlgOutputClampMode at random, or the value of +clamp_mode=N for every slot
+  function bit pick_clamp();
+    int unsigned mode;
+    if ($value$plusargs("clamp_mode=%d", mode)) return 1'(mode);
+    return 1'($urandom_range(1, 0));
+  endfunction
+
   function bit [9:0] random_source_format(bit allow_half = 1'b1);
     return SCALE_FORMATS[$urandom_range(allow_half?5 : 4, 0)];
   endfunction
@@ -83,7 +90,7 @@ virtual class afl_resample_test extends afl_vpp_test;
     slot.luma_hpad = img_height + $urandom_range(2, 0);
     slot.chroma_wpad = slot.luma_wpad;
     slot.chroma_hpad = slot.luma_hpad;
-    slot.geom.pxlg_clamp = 1'($urandom_range(1, 0));
+    slot.geom.pxlg_clamp = pick_clamp();
     slot.geom.set_coefficients(filter_taps(length_x), filter_taps(length_y), $urandom_range(3, 1));
   endfunction
 
@@ -169,6 +176,13 @@ virtual class afl_resample_test extends afl_vpp_test;
     prepare(job);
     ring(job);
     finish_job(job);
+  endtask
+
+  task run_config_error(afl_job job, bit [7:0] code, bit slot_valid, bit [2:0] slot,
+                        bit placed = 1'b0);
+    int unsigned errors = afl_log::error_count;
+    super.run_config_error(job, code, slot_valid, slot, placed);
+    if (afl_log::error_count != errors) resync(job);
   endtask
 
   function void slow_memory();

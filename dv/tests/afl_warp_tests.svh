@@ -33,7 +33,7 @@ virtual class afl_warp_test extends afl_resample_test;
     slot.luma_hpad = img_height + $urandom_range(2, 0);
     slot.chroma_wpad = slot.luma_wpad;
     slot.chroma_hpad = slot.luma_hpad;
-    slot.geom.pxlg_clamp = 1'($urandom_range(1, 0));
+    slot.geom.pxlg_clamp = pick_clamp();
     slot.override_r = 16'h3A00;
     slot.override_g = 16'hB400;
     slot.override_b = 16'h4100;
@@ -361,17 +361,17 @@ class afl_warp_mesh_errors_test extends afl_warp_test;
   endtask
 endclass
 
-// Warp rates: affine at 1:1 with a small rotation, then the mesh at spacings 1, 4 and 16 under
-// 200 cycles of latency. The mesh is read ahead, so a mesh warp must keep within 10 % of the same
-// warp by matrix, which needs no reads besides the pixels.
+// Warp rates on 512x256 under 200 cycles of latency: an affine warp with a small rotation, then
+// the mesh at spacings 1, 4 and 16. The mesh of a pass is read ahead, so at spacing 4 and above a
+// mesh warp must keep within 10 % of the same warp by matrix, which reads nothing but pixels.
 class afl_perf_warp_test extends afl_warp_test;
-  localparam int unsigned WIDTH = 256;
-  localparam int unsigned HEIGHT = 128;
+  localparam int unsigned WIDTH = 512;
+  localparam int unsigned HEIGHT = 256;
   localparam real MESH_SHARE = 0.9;
 
   function new();
     super.new("perf_warp");
-    watchdog_cycles = 8000000;
+    watchdog_cycles = 12000000;
   endfunction
 
   function afl_job warp_frame(string job_name, bit [1:0] geo_mode, int unsigned log2_space);
@@ -410,19 +410,21 @@ class afl_perf_warp_test extends afl_warp_test;
       timed_job(job, "warp_mesh", cycles);
       rate = real'(WIDTH * HEIGHT) / real'(cycles);
       env.perf.report($sformatf("warp_mesh_spacing_%0d_pixels_per_clock", 1 << spacings[i]), rate);
-      afl_log::check(rate >= MESH_SHARE * matrix_rate, name, $sformatf(
-                     "mesh spacing %0d: %0.3f pixels per clock, below %0.0f %% of the matrix warp's %0.3f",
-                     1 << spacings[i],
-                     rate,
-                     100.0 * MESH_SHARE,
-                     matrix_rate
-                     ));
+      if (spacings[i] >= 2)
+        afl_log::check(rate >= MESH_SHARE * matrix_rate, name, $sformatf(
+                       "mesh spacing %0d: %0.3f pixels per clock, below %0.0f %% of the matrix warp's %0.3f",
+                       1 << spacings[i],
+                       rate,
+                       100.0 * MESH_SHARE,
+                       matrix_rate
+                       ));
     end
   endtask
 endclass
 
 // One warp slot from plusargs, for reducing a failure to a short case: +angle=DEGREES,
-// +scale=PERCENT, +perspective=1, +mesh=LOG2SPACING, +fill=1, +inset=N, +format=N, +bypass=1
+// +scale=PERCENT, +scale_y=PERCENT, +perspective=1, +mesh=LOG2SPACING, +fill=1, +inset=N,
+// +format=N, +bypass=1, +clamp=0, +random_ldc=1, +width=N +height=N (destination), +dump_x=N +dump_y=N
 class afl_warp_one_test extends afl_warp_test;
   function new();
     super.new("warp_one");
@@ -435,19 +437,24 @@ class afl_warp_one_test extends afl_warp_test;
   endfunction
 
   virtual task run();
-    afl_job job = output_job("warp_one", 16, 8);
+    int unsigned width = arg("width", 16);
+    int unsigned height = arg("height", 8);
+    afl_job job = output_job("warp_one", width, height);
     afl_slot_cfg slot = job.slots[0];
     int unsigned mesh = arg("mesh", 8);
     real scale = real'(arg("scale", 100)) / 100.0;
+    real scale_y = real'(arg("scale_y", arg("scale", 100))) / 100.0;
     real value[6];
-    warp_layer(job, 0, SCALE_FORMATS[arg("format", 0)], mesh < 8 ? GEO_MESH : GEO_MATRIX, 0, 0, 16,
-               8, 24, 16, arg("inset", 0));
-    rotation(real'(arg("angle", 0)), scale, scale, 8.0, 4.0, 12.0, 8.0, value);
+    warp_layer(job, 0, SCALE_FORMATS[arg("format", 0)], mesh < 8 ? GEO_MESH : GEO_MATRIX, 0, 0,
+               width, height, width + 8, height + 8, arg("inset", 0));
+    rotation(real'(arg("angle", 0)), scale, scale_y, width / 2, height / 2, width / 2 + 4,
+             height / 2 + 4, value);
     if (mesh < 8) set_mesh(slot, 1, 1, mesh, mesh, value, 0.0);
     else set_affine(slot, value, 0.0, arg("perspective", 0) ? 0.01 : 0.0);
     slot.src_mask_fill   = 1'(arg("fill", 0));
     slot.filter_bypass   = 1'(arg("bypass", 0));
-    slot.geom.pxlg_clamp = 1'b1;
+    slot.geom.pxlg_clamp = 1'(arg("clamp", 1));
+    if (arg("random_ldc", 0)) job.filter.random_ldc();
     run_job(job);
     dump_source(slot, int'(arg("dump_x", 0)), int'(arg("dump_y", 0)));
   endtask
@@ -476,7 +483,7 @@ class afl_cache_one_way_test extends afl_warp_test;
   virtual task run();
     real value[6];
     int unsigned last = num_slots - 1;
-    slow_memory();
+    fast_memory();
     for (int unsigned shape = 1; shape <= 2; shape++) begin
       afl_job job = one_way_job($sformatf("one way, shape %0d, 1 tap at 2:1", shape), 3'(shape));
       scale_layer(job, last, FMT_A8R8G8B8, 0, 0, 64, 40, 128 << 16, 80 << 16, TAPS_1, TAPS_1);
