@@ -495,6 +495,7 @@ class afl_cache_one_way_test extends afl_warp_test;
       rotation(17.0, 1.1, 1.1, 32.0, 20.0, 36.0, 24.0, value);
       set_affine(job.slots[last], value);
       job.slots[last].line_shape = 3'(shape);
+      job.slots[last].geom.pxlg_clamp = 1'b1;
       run_job(job);
 
       job = one_way_job($sformatf("one way, shape %0d, 5 taps at 2:1", shape), 3'(shape));
