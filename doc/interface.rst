@@ -1355,14 +1355,6 @@ latency and read data withheld a quarter of the time, the target is at least
 3.5 pixel-layers per clock. The same target holds for four overlapping 8-bit
 4:2:0 layers at 1:1 or upscale.
 
-A warp quad whose pixels' tap blocks fit one footprint (see "Warp
-footprints") takes one clock, so perspective, affine and mesh passes run at
-PPC pixels per clock, and a quad split into n footprints takes n clocks. The
-mesh reads add to the source reads. With 200 clocks of read latency and the
-bus to itself, a mesh slot filling a 512x256 destination in 64x32 passes
-measures:
-
-======= ================ =====================================
 spacing pixels per clock passes that wait on the mesh at start
 ======= ================ =====================================
 1       2.32             all
@@ -1373,3 +1365,30 @@ spacing pixels per clock passes that wait on the mesh at start
 At spacing 1 the mesh is 8 bytes per pixel. The mesh reads are limited to
 16 bursts of at most 256 bytes in flight, about 20 bytes per clock at that
 latency, so the walk waits on the mesh throughout such a pass.
+=======
+In scale mode the resampler filters one footprint per clock. A quad takes
+one footprint when the tap blocks of all its lanes fit one 8x5 footprint,
+and otherwise as many as it needs, like a warp quad. With whole-number
+steps the large build takes these footprints per quad:
+
+====== ====== ====== ======
+step   1 tap  2 taps 5 taps
+====== ====== ====== ======
+1:1    1      1      1
+2:1    1      1      2
+4:1    2      2      4
+====== ====== ====== ======
+
+A scale pass therefore runs at 4, 2 or 1 pixels per clock on the
+resampler's side. The small build takes one footprint per quad in every
+case but 5 taps at 4:1, which takes two. Downscales read more source bytes
+per output pixel, so the source reads usually set a lower rate.
+
+A warp quad whose pixels' tap blocks fit one footprint (see "Warp
+footprints") takes one clock, so perspective, affine and mesh passes run at
+PPC pixels per clock, and a quad split into n footprints takes n clocks. The
+mesh reads add to the source reads. With 200 clocks of read latency and the
+bus to itself, a mesh slot filling a 512x256 destination in 64x32 passes
+measures:
+
+======= ================ ==============================

@@ -19,6 +19,7 @@ package afl_tests_pkg;
   `include "afl_review_tests.svh"
   `include "afl_scale_tests.svh"
   `include "afl_warp_tests.svh"
+  `include "afl_yuv_smoke_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -68,6 +69,9 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_cache_one_way_test)
     `AFL_ADD_TEST(afl_scale_one_test)
     `AFL_ADD_TEST(afl_warp_one_test)
+    `AFL_ADD_TEST(afl_yuv_smoke_test)
+    `AFL_ADD_TEST(afl_perf_yuv_4layer_test)
+    `AFL_ADD_TEST(afl_yuv_config_test)
 `endif
   endfunction
 
