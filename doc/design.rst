@@ -146,10 +146,16 @@ In ``afl_geom_warp`` the first segment maps every quad into the mesh (six
 stages), and a mesh quad may only leave it when both of its rows are ready.
 That gate is the only place the mesh can stall the walk. When a quad moves to
 a new point row, the row above is released, and the last quad of a pass
-releases the pass's last two rows, so the fetch runs as far ahead as 20 slots
-allow, into the next pass. At spacing 1 a point row lasts 16 clocks of walk,
+releases the pass's last rows, so the fetch runs as far ahead as 20 slots
+allow, into the next pass. Points of weight zero are never read: at spacing
+1 on an axis the extra column or row past the pass is left out, which saves
+a one-word burst per row and a row per pass. At spacing 1 a point row lasts 16 clocks of walk,
 so the buffer holds 18 rows (288 clocks) ahead of the walk; at spacing 2^s
 it holds 2^s times as much, up to the end of the pass and into the next one.
+At spacing 1 the reads are what limits the walk, because the mesh client has
+16 tags of at most eight words each in flight, and with 200 clocks of latency
+``tb_afl_geom_warp`` measures 2.32 pixels per clock there and 3.97 at
+spacings 4 and 16, where no pass waits on the mesh at its start.
 The interpolation reads the banks, picks each lane's four points and computes
 the bilinear sum exactly in seven stages with three small multiplies (33x8,
 33x8, 43x8) per lane and axis, then floors it to 2^-16.
@@ -217,9 +223,19 @@ reprojections, a 5-degree rotation and a keystone for perspective, a 30-degree
 rotation with scaling and a small correction for affine, and barrel and
 pincushion meshes at spacings 1, 8, 32 and 128 and with 4x4 regions of mixed
 spacings. A matrix whose W reaches zero inside the frame checks invalid and
-saturated positions bit for bit and is left out of the figures. The run
-prints one ``PERF`` line per mode and the mesh rates at 200 clocks of read
-latency.
+saturated positions bit for bit and is left out of the figures. The
+testbench also checks every request's tap blocks and phases against the
+positions, and one affine case (40 degrees at 2.5:1) makes most quads split.
+The run prints one ``PERF`` line per mode and the mesh rates at 200 clocks
+of read latency. In the large build (``make test TESTS=tb_afl_geom_warp``):
+
+=========== ====================== ================ ===================
+mode        pixels within 1/64     worst error      requests per quad
+=========== ====================== ================ ===================
+perspective 100.000 %              0.0046 pixel     1.000 to 1.041
+affine      100.000 %              0.000015 pixel   1.000 to 1.960
+mesh        100.000 %              0.000015 pixel   1.000
+=========== ====================== ================ ===================
 
 Surface cache
 -------------
@@ -440,9 +456,9 @@ delay of 20 ps. The reset is left untimed before placement, because until
 then it is one unbuffered net to every control register.
 
 Two slack figures come out of each run. The slack in the tables is the
-synthesis estimate of the layout. It counts the buffer trees that placement
-builds on wide nets, the buffers at the ports and the clock tree, whose
-depth an input path gains. Synthesis aims at exactly this figure and spends
+synthesis estimate of the layout. It counts wires, the buffers at the ports
+and the clock tree, whose depth an input path gains, and it times the
+buffers that it leaves to placement on wide nets. Synthesis aims at exactly this figure and spends
 any time left on area, so a unit that meets the clock shows a few
 picoseconds to spare rather than hundreds. The netlist figure times the
 netlist as written, with ideal clocks and no buffering yet. There the
@@ -506,11 +522,11 @@ RAM macros
 ~~~~~~~~~~
 
 The macros differ a lot in area per bit: ``fakeram7_64x256`` takes about 95
-um2 per Kbit by its LEF, the other large ones 42 to 44. With the footprint
-rule of the RAM wrappers, each cache bank (128 x 256, one port) is now four
-``fakeram7_128x64`` (1,445 um2) where it was two ``fakeram7_64x256`` (3,112
-um2). Synthesis of the cache went from 97,109 um2 with 32 data macros to
-70,371 um2 with 64.
+um2 per Kbit by its LEF, the other large ones 42 to 44. Under the footprint
+rule of the RAM wrappers each cache bank (128 x 256, one port) is four
+``fakeram7_128x64`` (1,445 um2) rather than two ``fakeram7_64x256`` (3,112
+um2). By synthesis that makes the cache 70,371 um2 with 64 data macros,
+against 97,109 um2 with 32.
 
 The strip buffer needs one quad from each of up to ten of its twelve rows
 every clock, while the horizontal filter writes. Every row therefore needs a
@@ -528,8 +544,8 @@ organization                                        macros area (um2) with halos
 12 rows x 17 x 320 on ``fakeregfile_32x46``         84     8,580      17,611
 12 rows x 17 x 320 on ``fakeregfile_64x64``         60     14,045     23,731
 12 rows x 17 x 320 on ``fakeregfile_128x64``        60     16,854     27,884
-12 rows x 9 x 640, one port, read and write in turn 168    11,441
-flops (65,280 bits, flip-flops alone)               0      19,036
+12 rows x 9 x 640, one port, read and write in turn 168    11,441     25,740
+flops (65,280 bits, flip-flops alone)               0      19,036     19,036
 =================================================== ====== ========== ==========
 
 We keep one 1R1W RAM per row on ``fakeregfile_32x46``, the least area, which

@@ -146,7 +146,7 @@ module tb_afl_geom_warp;
     if (reads.size() > 0 && reads[0].due <= cycle) begin
       longint addr;
       addr = reads[0].addr + 32 * beat;
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < AXI_DW / 64; k++) begin
         longint index;
         index = (addr - MeshBase) / 8 + k;
         mesh.resp_data[64*k+:64] = point(int'(index % mesh_pitch), int'(index / mesh_pitch));
@@ -355,6 +355,65 @@ module tb_afl_geom_warp;
     end
   end
 
+  // Requests: every lane's 4x4 block and phases where "Warp footprints" puts them
+  longint requests;
+  longint quads;
+
+  always @(posedge clk) begin
+    if (rst_n && req_s.valid && req_s.ready) begin
+      afl_src_rec_t rec;
+      afl_quad_t quad;
+      rec  = afl_src_rec_t'(req_s.data.rec);
+      quad = dest_unpack(rec.dest);
+      requests++;
+      if (rec.plan.part_last) quads++;
+      for (int lane = 0; lane < PPC; lane++) begin
+        if (rec.plan.part_lanes[lane]) begin
+          longint pu;
+          longint pv;
+          real ru;
+          real rv;
+          bit valid;
+          longint tap[2];
+          longint phase[2];
+          int x;
+          x = int'(quad.x) + lane;
+          if (mesh_mode) begin
+            spec_mesh(slot_cfg, x, int'(quad.y), pu, pv, ru, rv);
+          end else begin
+            spec_persp(slot_cfg, x, int'(quad.y), pu, pv, valid);
+          end
+          for (int axis = 0; axis < 2; axis++) begin
+            longint r;
+            longint low;
+            longint high;
+            r = (axis == 0 ? pu : pv) - 32768 + 1024;
+            low = axis == 0 ? longint'(slot_cfg.src_rect.left[31:16]) :
+                longint'(slot_cfg.src_rect.top[31:16]);
+            high = axis == 0 ? (longint'(slot_cfg.src_rect.right) + 65535) >> 16 :
+                (longint'(slot_cfg.src_rect.bottom) + 65535) >> 16;
+            tap[axis] = (r >>> 16) - 1;
+            tap[axis] = tap[axis] < low - 3 ? low - 3 : (tap[axis] > high - 1 ? high - 1 : tap[axis]);
+            phase[axis] = (r >> 11) & 31;
+          end
+          if (longint'(req_s.data.x) + longint'(rec.plan.col[lane]) != tap[0]
+              || longint'(req_s.data.y) + longint'(rec.plan.row[lane]) != tap[1]
+              || longint'(rec.plan.phase_x[lane]) != phase[0]
+              || longint'(rec.plan.phase_y[lane]) != phase[1] || !rec.plan.warp) begin
+            errors++;
+            if (errors < 10) begin
+              $error(
+                  "request for (%0d, %0d) lane %0d: taps %0d %0d phases %0d %0d, want %0d %0d %0d %0d",
+                  x, quad.y, lane, longint'(req_s.data.x) + longint'(rec.plan.col[lane]),
+                  longint'(req_s.data.y) + longint'(rec.plan.row[lane]), rec.plan.phase_x[lane],
+                  rec.plan.phase_y[lane], tap[0], tap[1], phase[0], phase[1]);
+            end
+          end
+        end
+      end
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Jobs
   // -------------------------------------------------------------------------
@@ -482,6 +541,8 @@ module tb_afl_geom_warp;
     inside_target = 0;
     invalid_lanes = 0;
     far_lanes = 0;
+    requests = 0;
+    quads = 0;
     worst = 0.0;
   endtask
 
@@ -519,8 +580,10 @@ module tb_afl_geom_warp;
     while (reads.size() != 0 || u_dut.lanes_valid || u_dut.req_valid) @(posedge clk);
     repeat (100) @(posedge clk);
     percent = checked == 0 ? 0.0 : 100.0 * real'(inside_target) / real'(checked);
-    $display("%s %s: %0d pixels, %0.3f%% within 1/64, worst %0.6f, %0d invalid, %0d far out", mode,
-             name, checked, percent, worst, invalid_lanes, far_lanes);
+    $display(
+        "%s %s: %0d pixels, %0.3f%% within 1/64, worst %0.6f, %0d invalid, %0d far out, %0.3f requests per quad",
+        mode, name, checked, percent, worst, invalid_lanes, far_lanes,
+        real'(requests) / real'(quads));
     if (measure) begin
       if (percent < 99.9) begin
         errors++;
@@ -549,7 +612,7 @@ module tb_afl_geom_warp;
     s = base_slot(GEO_MESH);
     s.dst_rect = '{left: 16'd0, top: 16'd0, right: 16'd512, bottom: 16'd256};
     set_mesh(s, -0.1, 0.0, columns, spaces, rows, spaces);
-        load(s, 1'b1);
+    load(s, 1'b1);
     first_waits = 0;
     first_wait_passes = 0;
     started_q = 1'b0;
@@ -581,6 +644,7 @@ module tb_afl_geom_warp;
   bit waiting_q;
   bit started_q;
 
+`ifndef AFL_BUILD_SMALL
   always @(posedge clk) begin
     if (rst_n && mesh_mode && u_dut.u_warp.g_mesh.u_mesh.fresh_q && started_q
         && u_dut.u_warp.g_mesh.u_mesh.query_mesh && !u_dut.u_warp.g_mesh.u_mesh.open) begin
@@ -592,6 +656,7 @@ module tb_afl_geom_warp;
     end
     if (rst_n && u_dut.u_warp.g_mesh.u_mesh.take_mesh) started_q <= 1'b1;
   end
+`endif
 
   initial begin
     real h[3][3];
@@ -655,7 +720,13 @@ module tb_afl_geom_warp;
     set_matrix(s, h);
     load(s, 1'b0);
     run_rows("affine", "small correction");
+    // Strong minification with rotation: most quads need several footprints
+    rotation(h, 40.0 * 3.14159265358979 / 180.0, 2.5);
+    set_matrix(s, h);
+    load(s, 1'b0);
+    run_rows("affine", "rotation 40 degrees at 2.5:1");
 
+`ifndef AFL_BUILD_SMALL
     // Mesh
     begin
       int sp1[] = '{0};
@@ -684,15 +755,19 @@ module tb_afl_geom_warp;
       run_rows("mesh", "barrel, 4x4 regions");
     end
 
+`endif
+
     foreach (mode_checked[mode]) begin
       $display("PERF geom_%s_within_1_64_pct %0.3f", mode,
                100.0 * real'(mode_within[mode]) / real'(mode_checked[mode]));
     end
 
+`ifndef AFL_BUILD_SMALL
     // Mesh lead at 200 clocks of read latency
     run_rate(0);
     run_rate(2);
     run_rate(4);
+`endif
 
     if (errors != 0) begin
       $fatal(1, "tb_afl_geom_warp: %0d errors", errors);
