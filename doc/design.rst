@@ -329,6 +329,12 @@ edge enhancement works on the exact gain for FP16 sources and on the
 rounded code for fixed-point ones. The last stage picks the separable,
 convolution or bypass result and applies the output clamp.
 
+The unit testbench (``dv/unit/resampler``) drives random blocks, phases,
+split quads, override tables and FP16 values with large, tiny and special
+exponents through every mode and compares each quad with its own model of
+the interface specification's "Filters" section, which reads the default
+coefficients from the specification's tables.
+
 Block floating point keeps the multipliers at 20 x 10 bits: an FP16 tap
 aligned to its sum's exponent is an 11-bit mantissa with four guard bits
 and a sign, which fits the same signed 20-bit operand as a fixed-point
@@ -353,7 +359,20 @@ Scale-mode rates follow from the requests per quad. At four pixels per
 clock a quad's blocks span 3 steps plus the taps, so 1:1 and upscales fit
 one request with 1-, 2- and 5-tap filters, 2:1 fits one request with
 1- and 2-tap filters and two with 5 taps, and 4:1 needs two requests with
-1 and 2 taps.
+1 and 2 taps and four with 5 taps. We counted exactly these ratios of
+requests to quads at the resampler's input in runs of the four-layer
+throughput test changed by hand to these steps and filters (output 256x128
+at 2:1 and 128x64 at 4:1, not in the test list). Those runs gave the
+pixel-layer rates below, which the source reads limit rather than the
+filters:
+
+======= ======= ======= =======
+step    1 tap   2 taps  5 taps
+======= ======= ======= =======
+1:1     3.725           1.890
+2:1     2.636   1.385   0.761
+4:1     1.279   0.672   0.314
+======= ======= ======= =======
 
 Input color
 -----------
