@@ -96,6 +96,11 @@ module              job
 ``afl_geom_split``  one or more footprint requests per quad, and their records
 =================== ==========================================================
 
+Skid buffers (``afl_skid``) sit between the walk, the warp stage, the
+footprint stages and the split, so no ready path crosses more than one of
+these pipelines. In particular the mesh gate's ready, which depends on the
+point buffer, reaches neither the walk nor the perspective pipeline.
+
 Setup takes five stages for the walk bounds, the source position of the first
 quad (the only multiply per pass, split over two stages) and the increments
 per lane, quad and row. The walk then needs only U14.16 adds. Every item of a

@@ -110,6 +110,24 @@ module afl_geom
       .item      (item)
   );
 
+  // The mesh gate's ready stays out of the walk and setup
+  logic item_q_valid;
+  logic item_q_ready;
+  afl_geom_item_t item_q;
+
+  afl_skid #(
+      .WIDTH($bits(afl_geom_item_t))
+  ) u_item_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (item_valid),
+      .in_ready (item_ready),
+      .in_data  (item),
+      .out_valid(item_q_valid),
+      .out_ready(item_q_ready),
+      .out_data (item_q)
+  );
+
   // Lane positions
   logic lanes_valid;
   logic lanes_ready;
@@ -123,12 +141,30 @@ module afl_geom
       .mesh_pass_valid(pass_valid && mesh_pass && setup_ready),
       .mesh_pass_ready(mesh_pass_ready),
       .mesh_pass      (pass),
-      .item_valid     (item_valid),
-      .item_ready     (item_ready),
-      .item           (item),
+      .item_valid     (item_q_valid),
+      .item_ready     (item_q_ready),
+      .item           (item_q),
       .lanes_valid    (lanes_valid),
       .lanes_ready    (lanes_ready),
       .lanes          (lanes)
+  );
+
+  // Skid buffers keep the ready chains of the three pipelines apart
+  logic lanes_q_valid;
+  logic lanes_q_ready;
+  afl_geom_lanes_t lanes_q;
+
+  afl_skid #(
+      .WIDTH($bits(afl_geom_lanes_t))
+  ) u_lanes_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lanes_valid),
+      .in_ready (lanes_ready),
+      .in_data  (lanes),
+      .out_valid(lanes_q_valid),
+      .out_ready(lanes_q_ready),
+      .out_data (lanes_q)
   );
 
   // Taps
@@ -140,12 +176,29 @@ module afl_geom
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
-      .lanes_valid(lanes_valid),
-      .lanes_ready(lanes_ready),
-      .lanes      (lanes),
+      .lanes_valid(lanes_q_valid),
+      .lanes_ready(lanes_q_ready),
+      .lanes      (lanes_q),
       .taps_valid (taps_valid),
       .taps_ready (taps_ready),
       .taps       (taps)
+  );
+
+  logic taps_q_valid;
+  logic taps_q_ready;
+  afl_geom_taps_t taps_q;
+
+  afl_skid #(
+      .WIDTH($bits(afl_geom_taps_t))
+  ) u_taps_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (taps_valid),
+      .in_ready (taps_ready),
+      .in_data  (taps),
+      .out_valid(taps_q_valid),
+      .out_ready(taps_q_ready),
+      .out_data (taps_q)
   );
 
   // Footprint requests
@@ -156,9 +209,9 @@ module afl_geom
   afl_geom_split u_split (
       .clk       (clk),
       .rst_n     (rst_n),
-      .taps_valid(taps_valid),
-      .taps_ready(taps_ready),
-      .taps      (taps),
+      .taps_valid(taps_q_valid),
+      .taps_ready(taps_q_ready),
+      .taps      (taps_q),
       .req_valid (req_valid),
       .req_ready (req_ready),
       .req       (req)
