@@ -296,17 +296,106 @@ Unpack, chroma upsampler and resampler
 --------------------------------------
 
 ``afl_unpack_fmt`` extracts components from the footprint bytes for the four
-ARGB8 orders, A2R10G10B10 and FP16 RGBA, widens them by MSB replication or
-zero padding and applies the FP16 special-value mode. ``afl_cups`` is the
-chroma upsampler stage, in bypass for single-plane formats.
+ARGB8 orders, A2R10G10B10, FP16 RGBA and YUV luma, widens them by MSB
+replication or zero padding and applies the FP16 special-value mode.
 
-``afl_resampler`` has the horizontal filter (``afl_rsmp_hfilt``), the strip
-buffer (``afl_rsmp_strip``, 12 rows through ``afl_ram_1r1w``), the vertical
-filter (``afl_rsmp_vfilt``) and the coefficient store (``afl_rsmp_coef``).
-The 1-tap path is built; the multi-tap filters and the strip buffer's
-vertical use are not. A tile row spans up to TILE_W/PPC + 1 quads when the
-target's left edge is not a multiple of PPC, so the strip rows are 17 quads
-deep.
+YUV chroma does not come with the luma footprint. ``afl_geom_planes`` sits
+between the geometry engine and the cache and works out, for every luma
+request of a YUV slot, which chroma columns and rows the upsampler's taps
+reach from the luma columns and rows inside the request's clamp box. Unpack
+keeps two chroma windows per component (``afl_cups_window``), each five
+chroma rows by 32 samples, and the planes stage keeps a mirror of their
+positions. When neither window covers a request, the planes stage replaces
+the older one by issuing a window read ahead of the luma request, one per
+chroma plane, and two stacked ones when the taps need more than five chroma
+rows. A window read is an ordinary footprint request on plane 1 or 2 whose
+footprint columns are 8 bytes wide (4 bytes for 8-bit planar chroma), so one
+read brings 32 samples of a row (16 pairs for 10- to 16-bit semi-planar
+chroma). Its record carries the window number and the chroma box relative to
+the window. The luma request carries ``afl_cups_side_t`` beside its record:
+which windows it uses, where its column 0 and row 0 sit relative to them, and
+which footprint columns and rows lie inside the clamp box. Both sides change
+window state in request order, so they always agree, and a window is written
+only after every older luma footprint has taken its taps.
+
+For example, an NV12 pass at 1:1 with 2-tap upsampling starts a 64-pixel tile
+row with two window reads, one for chroma columns 0 to 31 and one from column
+28 on, and the next seven luma rows find their chroma in those two windows.
+
+``afl_cups_plan`` turns the side field into taps: for each footprint column
+the five window columns and weights, relative to a span of nine columns that
+covers the whole footprint, and for each footprint row the five rows of the
+two stacked windows and their weights. A 2-tap filter and an axis without
+subsampling use the same five-tap frame with zero weights, which keeps one
+datapath. ``afl_cups`` gathers the span from the windows and runs three
+``afl_cups_row`` engines, each of which filters one footprint row: vertically
+over the nine columns, then horizontally for the eight columns, in six stages
+with one multiply or one sum each. A footprint takes one clock per three rows
+inside its clamp box (one for a 1:1 or 1-tap quad, two for a warp quad).
+Rows outside the clamp box repeat the nearest computed row, like the luma
+the cache repeats there. Items of RGB and FP16 slots bypass the engines once
+they are empty, which only costs a few clocks where passes change between
+YUV and other slots.
+
+``afl_resampler`` filters every lane from a tap block of at most 5x5 that
+the geometry engine places inside the request's footprint. A quad whose
+blocks do not all fit one 8x5 footprint comes as several requests, each
+serving some of its lanes (``part_lanes``), and the resampler gathers the
+lanes and emits the quad after the request marked ``part_last``. Lanes that
+no request serves leave as zero. The whole unit moves as one pipeline of 20
+stages that advances when the output skid buffer has room, so it takes one
+request per clock.
+
+``afl_rsmp_setup`` spends two stages per request. It reads the slot's
+fields, looks up the coefficients of every lane and cuts each lane's block
+out of the footprint. Coefficients come from the default sets (the constant
+table ``afl_rsmp_coef_pkg``, written by ``sw/rsmp_coef.py``), from the
+slot's override table in ``afl_rsmp_coef``, from the LDC table in the
+descriptor or from the convolution kernel, which gives each block row its
+own coefficients. In scale mode all lanes of a quad share the phase of one
+axis (the vertical one, or the horizontal one when transposed), so the
+override store has PPC + 1 copies: one per lane for the lane's own axis and
+one for the shared axis, addressed with the phase of the first served lane.
+We keep only the first five coefficients of a table row, which is all a
+block uses.
+
+``afl_rsmp_block`` is the filter of one component of one lane, so the large
+build has sixteen of them. Its first stage finds the largest exponent and
+the special values of each block row and of the whole block. Each row then
+goes through ``afl_rsmp_dot`` (align, multiply, a three-level adder tree)
+and ``afl_rsmp_round``. For separable filters the row results are rounded
+to 20-bit words and run through one more dot and rounding down the column.
+For the convolution all rows are aligned to the block's exponent, their
+exact sums are added, scaled by the adjust factor and rounded once, and the
+edge enhancement works on the exact gain for FP16 sources and on the
+rounded code for fixed-point ones. The last stage picks the separable,
+convolution or bypass result and applies the output clamp.
+
+Block floating point keeps the multipliers at 20 x 10 bits: an FP16 tap
+aligned to its sum's exponent is an 11-bit mantissa with four guard bits
+and a sign, which fits the same signed 20-bit operand as a fixed-point
+code. Sums of five products are 33 bits, and the rounding stage takes up
+to 48 bits so the enhanced convolution value needs no second rounding.
+Every add, multiply, exponent compare and shift has a stage of its own.
+
+The cost is the price of filtering every lane from its own block: 480
+multipliers of 20 x 10 bits in the large build (25 for the rows and 5 for
+the column per lane and component). A strip-buffer path, in which the
+horizontal results of a source row are kept and shared by the destination
+rows below, would need far fewer. It is also the only way to reach the
+10-tap filters, whose ten columns or rows never fit one footprint, and it
+is not built. When it is, its buffer is twelve ``afl_ram_1r1w`` rows of
+17 quads of 320 bits (four 20-bit components per pixel), which the RAM
+wrapper tiles from seven ``fakeregfile_32x46`` macros per row, 84 in all.
+That is the smallest area of the organizations that give every row its
+own read port, which the vertical filter needs because it reads up to ten
+rows per clock.
+
+Scale-mode rates follow from the requests per quad. At four pixels per
+clock a quad's blocks span 3 steps plus the taps, so 1:1 and upscales fit
+one request with 1-, 2- and 5-tap filters, 2:1 fits one request with
+1- and 2-tap filters and two with 5 taps, and 4:1 needs two requests with
+1 and 2 taps.
 
 Input color
 -----------
@@ -385,7 +474,7 @@ RAM                             organization                     bits
 surface cache data              16 banks x 128 x 256, one port   512 K
 cache latency FIFO              256 x 493, 1R1W                  126 K
 mesh point buffer               4 banks x 90 x 256, 1R1W         92 K
-resampler strip buffer          12 rows x 17 x 256, 1R1W         52 K
+scaler coefficient copies       5 x 512 x (40 + 10), 1R1W        128 K
 tile accumulators               2 x 4 lanes x 512 x 80, 1R1W     320 K
 read DMA half-word store        128 x 129, 1R1W (small build)    16 K
 =============================== ================================ ==========
@@ -409,9 +498,9 @@ delay of 20 ps. The reset is left untimed before placement, because until
 then it is one unbuffered net to every control register.
 
 Two slack figures come out of each run. The slack in the tables is the
-synthesis estimate of the layout. It counts the buffer trees that placement
-builds on wide nets, the buffers at the ports and the clock tree, whose
-depth an input path gains. Synthesis aims at exactly this figure and spends
+synthesis estimate of the layout. It counts wires, the buffers at the ports
+and the clock tree, whose depth an input path gains, and it times the
+buffers that it leaves to placement on wide nets. Synthesis aims at exactly this figure and spends
 any time left on area, so a unit that meets the clock shows a few
 picoseconds to spare rather than hundreds. The netlist figure times the
 netlist as written, with ideal clocks and no buffering yet. There the
@@ -475,11 +564,11 @@ RAM macros
 ~~~~~~~~~~
 
 The macros differ a lot in area per bit: ``fakeram7_64x256`` takes about 95
-um2 per Kbit by its LEF, the other large ones 42 to 44. With the footprint
-rule of the RAM wrappers, each cache bank (128 x 256, one port) is now four
-``fakeram7_128x64`` (1,445 um2) where it was two ``fakeram7_64x256`` (3,112
-um2). Synthesis of the cache went from 97,109 um2 with 32 data macros to
-70,371 um2 with 64.
+um2 per Kbit by its LEF, the other large ones 42 to 44. Under the footprint
+rule of the RAM wrappers each cache bank (128 x 256, one port) is four
+``fakeram7_128x64`` (1,445 um2) rather than two ``fakeram7_64x256`` (3,112
+um2). By synthesis that makes the cache 70,371 um2 with 64 data macros,
+against 97,109 um2 with 32.
 
 The strip buffer needs one quad from each of up to ten of its twelve rows
 every clock, while the horizontal filter writes. Every row therefore needs a
@@ -497,8 +586,8 @@ organization                                        macros area (um2) with halos
 12 rows x 17 x 320 on ``fakeregfile_32x46``         84     8,580      17,611
 12 rows x 17 x 320 on ``fakeregfile_64x64``         60     14,045     23,731
 12 rows x 17 x 320 on ``fakeregfile_128x64``        60     16,854     27,884
-12 rows x 9 x 640, one port, read and write in turn 168    11,441
-flops (65,280 bits, flip-flops alone)               0      19,036
+12 rows x 9 x 640, one port, read and write in turn 168    11,441     25,740
+flops (65,280 bits, flip-flops alone)               0      19,036     19,036
 =================================================== ====== ========== ==========
 
 We keep one 1R1W RAM per row on ``fakeregfile_32x46``, the least area, which

@@ -297,6 +297,7 @@ module afl_geom_split
       req.nofetch <= taps_3.quad.pass.background || group_3 == '0;
       req.slot <= taps_3.quad.pass.slot;
       req.plane <= '0;
+      req.cups <= '0;
       req.x <= saturate(window_x_3);
       req.y <= saturate(window_y_3);
       req.clamp <= fetch_3;
