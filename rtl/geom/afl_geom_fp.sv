@@ -82,11 +82,14 @@ module afl_geom_fp
 
   // Stage 1: lane mask, lane positions, slot fields
   afl_geo_mode_e geo_mode_0;
+  logic polyphase_bypass_0;
   logic [7:0] clear_mask_0;
   logic [PPC-1:0] in_pass_0;
   logic [PPC-1:0] cleared_0;
 
-  assign geo_mode_0   = cfg.cfg.slot[lanes.quad.pass.slot].ctrl.geo_mode;
+  assign geo_mode_0 = cfg.cfg.slot[lanes.quad.pass.slot].ctrl.geo_mode;
+  assign polyphase_bypass_0 = cfg.cfg.slot[lanes.quad.pass.slot].ctrl.filter_bypass &&
+      cfg.cfg.slot[lanes.quad.pass.slot].ctrl.filter_mode == FILTER_POLYPHASE;
   assign clear_mask_0 = cfg.cfg.slot[lanes.quad.pass.slot].clear_rect_mask;
 
   always_comb begin
@@ -129,8 +132,11 @@ module afl_geom_fp
       src_mask_fill_1 <= cfg.cfg.slot[lanes.quad.pass.slot].ctrl.src_mask_fill;
       warp_1 <= geo_mode_0 inside {GEO_IPT, GEO_MESH};
       transpose_1 <= cfg.cfg.slot[lanes.quad.pass.slot].ctrl.transpose;
-      length_x_1 <= cfg.cfg.slot[lanes.quad.pass.slot].sclr.length_x;
-      length_y_1 <= cfg.cfg.slot[lanes.quad.pass.slot].sclr.length_y;
+      // A bypassed polyphase filter samples the 1-tap choice whatever the lengths
+      length_x_1 <= polyphase_bypass_0 ? FILTER_1TAP :
+          cfg.cfg.slot[lanes.quad.pass.slot].sclr.length_x;
+      length_y_1 <= polyphase_bypass_0 ? FILTER_1TAP :
+          cfg.cfg.slot[lanes.quad.pass.slot].sclr.length_y;
     end
   end
 

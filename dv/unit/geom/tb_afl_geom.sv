@@ -148,8 +148,8 @@ module tb_afl_geom;
           quad.fill[lane] = lane_on && s.ctrl.src_mask_fill
               && (px < longint'(s.src_rect.left) || px >= longint'(s.src_rect.right)
               || py < longint'(s.src_rect.top) || py >= longint'(s.src_rect.bottom));
-          tap_x[lane] = first_tap(px, s.sclr.length_x);
-          tap_y[lane] = first_tap(py, s.sclr.length_y);
+          tap_x[lane] = first_tap(px, length_of(s, 1'b0));
+          tap_y[lane] = first_tap(py, length_of(s, 1'b1));
           window_x = lane == 0 ? tap_x[lane] : min2(window_x, tap_x[lane]);
           window_y = lane == 0 ? tap_y[lane] : min2(window_y, tap_y[lane]);
           rec.plan.phase_x[lane] = PHASE_W'(px >> 11);
@@ -177,8 +177,8 @@ module tb_afl_geom;
     longint ty[PPC];
     logic [PPC-1:0] remain;
     bit whole;
-    block_x = tap_count(s.sclr.length_x);
-    block_y = tap_count(s.sclr.length_y);
+    block_x = tap_count(length_of(s, 1'b0));
+    block_y = tap_count(length_of(s, 1'b1));
     whole   = block_x == 10 || block_y == 10;
     box_x0  = longint'(s.src_rect.left[31:16]);
     box_y0  = longint'(s.src_rect.top[31:16]);
@@ -268,6 +268,12 @@ module tb_afl_geom;
     end while (remain != '0);
   endtask
 
+  // Filter length that places the taps: a bypassed polyphase filter takes the 1-tap choice
+  function automatic afl_filter_len_e length_of(input afl_slot_cfg_t s, input bit vertical);
+    if (s.ctrl.filter_bypass && s.ctrl.filter_mode == FILTER_POLYPHASE) return FILTER_1TAP;
+    return vertical ? s.sclr.length_y : s.sclr.length_x;
+  endfunction
+
   function automatic longint tap_count(input afl_filter_len_e length);
     case (length)
       FILTER_2TAP: return 2;
@@ -319,6 +325,8 @@ module tb_afl_geom;
         s.step_y = $urandom_range(32'h4000, 32'h4_0000);
         s.sclr.length_x = afl_filter_len_e'($urandom_range(0, 3));
         s.sclr.length_y = afl_filter_len_e'($urandom_range(0, 3));
+        s.ctrl.filter_bypass = $urandom_range(0, 3) == 0;
+        s.ctrl.filter_mode = $urandom_range(0, 3) == 0 ? FILTER_CONV2D : FILTER_POLYPHASE;
       end
       src_left = longint'($urandom_range(0, 300)) * Unit;
       src_top  = longint'($urandom_range(0, 300)) * Unit;
