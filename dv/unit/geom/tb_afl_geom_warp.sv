@@ -1,9 +1,5 @@
-// Warp positions of afl_geom against the specification. Every lane position
-// leaving the warp stage is compared bit for bit with the integer steps of
-// the interface specification and measured against the same formula in
-// double precision, over sampled rows of a 4096x2160 destination, for
-// perspective, affine and mesh. The mesh client is served by a memory model
-// with a fixed read latency, and a second part reports the mesh warp rate.
+// Warp positions of afl_geom against the specification's integer steps and
+// its formula in double precision, and the mesh warp rate
 module tb_afl_geom_warp;
   import afl_pkg::*;
   import afl_src_pkg::*;
