@@ -117,18 +117,14 @@ module afl_rsmp_setup
     return masked;
   endfunction
 
-  function automatic logic [BLOCK_W-1:0] near_tap(
-      input afl_filter_mode_e mode, input afl_filter_len_e length, input logic [PHASE_W-1:0] phase);
+  // The bypass tap in the block. Scale-mode bypass blocks are placed as 1-tap
+  // blocks, so their tap is the first.
+  function automatic logic [BLOCK_W-1:0] near_tap(input afl_filter_mode_e mode,
+                                                  input logic [PHASE_W-1:0] phase);
     case (mode)
       FILTER_LDC: return BLOCK_W'(1) + BLOCK_W'(phase[PHASE_W-1]);
       FILTER_CONV2D: return BLOCK_W'(2);
-      default: begin
-        case (length)
-          FILTER_2TAP: return BLOCK_W'(phase[PHASE_W-1]);
-          FILTER_5TAP: return BLOCK_W'(2) + BLOCK_W'(phase[PHASE_W-1]);
-          default: return '0;
-        endcase
-      end
+      default: return '0;
     endcase
   endfunction
 
@@ -311,8 +307,8 @@ module afl_rsmp_setup
 
       out_one_x[lane] = ctrl_2.mode == FILTER_POLYPHASE && ctrl_2.length_x == FILTER_1TAP;
       out_one_y[lane] = ctrl_2.mode == FILTER_POLYPHASE && ctrl_2.length_y == FILTER_1TAP;
-      out_near_col[lane] = near_tap(ctrl_2.mode, ctrl_2.length_x, rec_2.plan.phase_x[lane]);
-      out_near_row[lane] = near_tap(ctrl_2.mode, ctrl_2.length_y, rec_2.plan.phase_y[lane]);
+      out_near_col[lane] = near_tap(ctrl_2.mode, rec_2.plan.phase_x[lane]);
+      out_near_row[lane] = near_tap(ctrl_2.mode, rec_2.plan.phase_y[lane]);
     end
   end
 

@@ -341,10 +341,9 @@ module tb_afl_resampler;
       default: begin
         poly_coef(slot, 0, int'(rec.plan.phase_x[lane]), cx);
         poly_coef(slot, 1, int'(rec.plan.phase_y[lane]), cy);
-        near_col = cx.size() == 5 ? 2 + int'(rec.plan.phase_x[lane][4])
-            : cx.size() == 2 ? int'(rec.plan.phase_x[lane][4]) : 0;
-        near_row = cy.size() == 5 ? 2 + int'(rec.plan.phase_y[lane][4])
-            : cy.size() == 2 ? int'(rec.plan.phase_y[lane][4]) : 0;
+        // Scale-mode bypass blocks are 1-tap blocks at the rounded tap
+        near_col = 0;
+        near_row = 0;
       end
     endcase
     for (int comp = 0; comp < 4; comp++) begin
@@ -476,7 +475,10 @@ module tb_afl_resampler;
     int width;
     int height;
     s = cfg.cfg.slot[slot];
-    if (s.ctrl.filter_mode == FILTER_LDC) begin
+    if (s.ctrl.filter_mode == FILTER_POLYPHASE && s.ctrl.filter_bypass) begin
+      width  = 1;
+      height = 1;
+    end else if (s.ctrl.filter_mode == FILTER_LDC) begin
       width  = 4;
       height = 4;
     end else if (s.ctrl.filter_mode == FILTER_CONV2D) begin
