@@ -1,4 +1,4 @@
-// Geometry and filter settings of a slot, the job's filter section, and their tables in memory
+// Slot geometry, the job's filter section and their tables in memory
 
 typedef class afl_heap;
 
@@ -255,11 +255,16 @@ class afl_slot_geom;
   endfunction
 
   function void size_mesh();
-    mesh_width = points_across();
+    mesh_width  = points_across();
     mesh_height = points_down();
-    mesh_pad = (mesh_width + 15) / 16 * 16;
-    mesh_x = new[mesh_pad * mesh_height];
-    mesh_y = new[mesh_pad * mesh_height];
+    set_pad((mesh_width + 15) / 16 * 16);
+  endfunction
+
+  // Points per mesh row in memory; the points themselves start random
+  function void set_pad(int unsigned pad);
+    mesh_pad = pad;
+    mesh_x   = new[mesh_pad * mesh_height];
+    mesh_y   = new[mesh_pad * mesh_height];
     foreach (mesh_x[i]) begin
       mesh_x[i] = int'($urandom());
       mesh_y[i] = int'($urandom());

@@ -1,4 +1,4 @@
-// Resampler: tap sums, polyphase, LDC and 2D convolution, bypass and clamp, and the per-pixel source path
+// Resampler model and the per-pixel source path
 
 localparam int COMP_MIN = -524288;
 localparam int COMP_MAX = 524287;

@@ -1,4 +1,4 @@
-// Source positions of destination pixels: scale steps, perspective matrix and sparse mesh
+// Source positions of destination pixels
 
 class afl_ref_geom;
 

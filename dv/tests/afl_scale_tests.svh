@@ -1,5 +1,4 @@
-// Scale-mode tests: polyphase tap counts up and down, flips and transpose, FP16 through the filters,
-// 2D convolution, bypass and throughput
+// Scale-mode tests and the helpers that the warp tests share
 
 localparam bit [9:0] SCALE_FORMATS[6] = '{
     FMT_A8R8G8B8,

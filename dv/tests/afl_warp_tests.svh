@@ -1,5 +1,4 @@
-// Warp tests: affine and perspective matrices, sparse mesh, edge modes, invalid positions, mesh
-// errors and warp rates
+// Warp and mesh tests
 
 virtual class afl_warp_test extends afl_resample_test;
 
@@ -328,10 +327,10 @@ class afl_warp_mesh_errors_test extends afl_warp_test;
 
     // pad below the point count, pad not a multiple of 4, base not a multiple of 32
     job = mesh_job("mesh pad too small");
-    job.slots[0].geom.mesh_pad = (job.slots[0].geom.mesh_width - 1) / 4 * 4;
+    job.slots[0].geom.set_pad((job.slots[0].geom.mesh_width - 1) / 4 * 4);
     run_config_error(job, ERR_MESH_CONFIG, 1'b1, 3'd0);
     job = mesh_job("mesh pad not a multiple of 4");
-    job.slots[0].geom.mesh_pad = job.slots[0].geom.mesh_width + 1;
+    job.slots[0].geom.set_pad((job.slots[0].geom.mesh_width + 3) / 4 * 4 + 1);
     run_config_error(job, ERR_ALIGNMENT, 1'b1, 3'd0);
     job = mesh_job("mesh base misaligned");
     job.place(heap);
