@@ -452,6 +452,7 @@ class afl_perf_scale_test extends afl_resample_test;
       job.slots[s].src_right = (2 + source_width) << 16;
       job.slots[s].src_bottom = (2 + source_height) << 16;
       job.slots[s].line_shape = 3'd3;
+      job.slots[s].geom.pxlg_clamp = 1'b1;
       job.slots[s].luma_wpad = job.slots[s].img_width;
       job.slots[s].luma_hpad = job.slots[s].img_height;
       if (s > 0) begin
