@@ -369,7 +369,9 @@ For the convolution all rows are aligned to the block's exponent, their
 exact sums are added, scaled by the adjust factor and rounded once, and the
 edge enhancement works on the exact gain for FP16 sources and on the
 rounded code for fixed-point ones. The last stage picks the separable,
-convolution or bypass result and applies the output clamp.
+convolution or bypass result and applies the output clamp. In scale mode
+the geometry engine places a bypass slot's blocks as 1-tap blocks, so the
+bypass takes the block's first tap there.
 
 The unit testbench (``dv/unit/resampler``) drives random blocks, phases,
 split quads, override tables and FP16 values with large, tiny and special
@@ -390,7 +392,7 @@ the column per lane and component). A strip-buffer path, in which the
 horizontal results of a source row are kept and shared by the destination
 rows below, would need far fewer. It is also the only way to reach the
 10-tap filters, whose ten columns or rows never fit one footprint, and it
-is not built. When it is, its buffer is twelve ``afl_ram_1r1w`` rows of
+is not built, so the configuration check refuses 10-tap lengths. When it is, its buffer is twelve ``afl_ram_1r1w`` rows of
 17 quads of 320 bits (four 20-bit components per pixel), which the RAM
 wrapper tiles from seven ``fakeregfile_32x46`` macros per row, 84 in all.
 That is the smallest area of the organizations that give every row its
@@ -415,6 +417,11 @@ step    1 tap   2 taps  5 taps
 2:1     2.636   1.385   0.761
 4:1     1.279   0.672   0.314
 ======= ======= ======= =======
+
+All used 256Bx1 lines (the 1:1 1-tap figure is the throughput test itself,
+at 512x256). At 1:1 with 5 taps a tile's two-pixel apron reaches a third
+256-byte line in every row, and with four layers the neighbouring tiles'
+lines no longer fit the cache. The same run with 64Bx4 lines gives 3.064.
 
 Input color
 -----------
