@@ -159,7 +159,7 @@ so the buffer holds 18 rows (288 clocks) ahead of the walk; at spacing 2^s
 it holds 2^s times as much, up to the end of the pass and into the next one.
 At spacing 1 the reads are what limits the walk, because the mesh client has
 16 tags of at most eight words each in flight, and with 200 clocks of latency
-``tb_afl_geom_warp`` measures 2.32 pixels per clock there and 3.97 at
+``tb_afl_geom_warp`` measures 2.31 pixels per clock there and 3.97 at
 spacings 4 and 16, where no pass waits on the mesh at its start.
 The interpolation reads the banks, picks each lane's four points and computes
 the bilinear sum exactly in seven stages with three small multiplies (33x8,

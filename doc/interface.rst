@@ -1357,7 +1357,7 @@ latency and read data withheld a quarter of the time, the target is at least
 
 spacing pixels per clock passes that wait on the mesh at start
 ======= ================ =====================================
-1       2.32             all
+1       2.31             all
 4       3.97             none
 16      3.97             none
 ======= ================ =====================================

@@ -280,17 +280,39 @@ module afl_geom_mesh_fetch
   assign mesh_rd.req_len   = 8'(burst_words - 1'b1);
   assign mesh_rd.req_tag   = free_tag;
 
-  // Responses into the point buffer
+  // Responses into the point buffer, registered first because the write
+  // address comes through the tag table
+  logic resp_valid_q;
+  logic [RD_TAG_W-1:0] resp_tag_q;
+  logic resp_last_q;
+  logic [AXI_DW-1:0] resp_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid_q <= 1'b0;
+    end else begin
+      resp_valid_q <= mesh_rd.resp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mesh_rd.resp_valid) begin
+      resp_tag_q  <= mesh_rd.resp_tag;
+      resp_last_q <= mesh_rd.resp_last;
+      resp_data_q <= mesh_rd.resp_data;
+    end
+  end
+
   slot_t resp_slot;
   word_t resp_word;
 
-  assign resp_slot = tag_slot_q[mesh_rd.resp_tag];
-  assign resp_word = tag_word_q[mesh_rd.resp_tag];
-  assign wr_en = mesh_rd.resp_valid;
+  assign resp_slot = tag_slot_q[resp_tag_q];
+  assign resp_word = tag_word_q[resp_tag_q];
+  assign wr_en = resp_valid_q;
   assign wr_bank = {resp_slot[0], resp_word[0]};
   assign wr_addr = MESH_BANK_ADDR_W'(resp_slot >> 1) * MESH_BANK_ADDR_W'(MESH_ROW_WORDS / 2 + 1) +
       MESH_BANK_ADDR_W'(resp_word >> 1);
-  assign wr_data = mesh_rd.resp_data;
+  assign wr_data = resp_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -304,11 +326,11 @@ module afl_geom_mesh_fetch
       if (mesh_rd.req_valid && mesh_rd.req_ready) begin
         tag_busy_q[free_tag] <= 1'b1;
       end
-      if (mesh_rd.resp_valid && mesh_rd.resp_last) begin
-        tag_busy_q[mesh_rd.resp_tag] <= 1'b0;
+      if (resp_valid_q && resp_last_q) begin
+        tag_busy_q[resp_tag_q] <= 1'b0;
       end
       ready_q <= ready_q & ~slot_release;
-      if (mesh_rd.resp_valid && received_q[resp_slot] + 1'b1 == expected_q[resp_slot]) begin
+      if (resp_valid_q && received_q[resp_slot] + 1'b1 == expected_q[resp_slot]) begin
         ready_q[resp_slot] <= 1'b1;
       end
     end
@@ -319,9 +341,9 @@ module afl_geom_mesh_fetch
       tag_slot_q[free_tag] <= row_slot_q;
       tag_word_q[free_tag] <= burst_word_q;
     end
-    if (mesh_rd.resp_valid) begin
-      tag_word_q[mesh_rd.resp_tag] <= resp_word + 1'b1;
-      received_q[resp_slot] <= received_q[resp_slot] + 1'b1;
+    if (resp_valid_q) begin
+      tag_word_q[resp_tag_q] <= resp_word + 1'b1;
+      received_q[resp_slot]  <= received_q[resp_slot] + 1'b1;
     end
     if (allocate) begin
       expected_q[tail_q] <= words_q;

@@ -57,15 +57,8 @@ module afl_geom_mesh_map
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage 1: the slot's regions, offsets clamped into the rectangle
-  function automatic size_t clamp_offset(input logic signed [COORD_W:0] value, input size_t extent);
-    if (value < 0) begin
-      return '0;
-    end else if (size_t'(value) >= extent) begin
-      return extent - 1'b1;
-    end
-    return size_t'(value);
-  endfunction
+  // Stage 1: the slot's regions and the offsets, which lie inside the rectangle
+
 
   axis_cfg_t [1:0] axis_1;
   size_t [COLUMNS-1:0] offset_x_1;
@@ -78,10 +71,10 @@ module afl_geom_mesh_map
       axis_1[0] <= axis_of(s, 1'b0);
       axis_1[1] <= axis_of(s, 1'b1);
       for (int k = 0; k < COLUMNS; k++) begin
-        offset_x_1[k] <= clamp_offset(offset_x[k], size_t'(s.dst_rect.right - s.dst_rect.left));
+        offset_x_1[k] <= size_t'(offset_x[k]);
       end
       for (int k = 0; k < ROWS; k++) begin
-        offset_y_1[k] <= clamp_offset(offset_y[k], size_t'(s.dst_rect.bottom - s.dst_rect.top));
+        offset_y_1[k] <= size_t'(offset_y[k]);
       end
     end
   end

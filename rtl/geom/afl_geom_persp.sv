@@ -23,6 +23,7 @@ module afl_geom_persp
   localparam int unsigned Rows = 3;
   localparam int unsigned HalfCoordW = COORD_W + 2;
   localparam int unsigned PartW = 16 + HalfCoordW;
+  localparam int unsigned StepW = 32 + 3;
 
   typedef logic signed [PERSP_W-1:0] term_t;
   typedef logic signed [HalfCoordW-1:0] half_t;
@@ -55,7 +56,7 @@ module afl_geom_persp
   part_t [Rows-1:0] y_hi_2;
   part_t [Rows-1:0] y_lo_2;
   term_t [Rows-1:0] constant_2;
-  term_t [Rows-1:0] step_2;
+  logic signed [Rows-1:0][StepW-1:0] step_2;
   logic affine_2;
 
   always_ff @(posedge clk) begin
@@ -72,7 +73,7 @@ module afl_geom_persp
         y_hi_2[row] <= $signed(my[31:16]) * yh_1;
         y_lo_2[row] <= $signed({1'b0, my[15:0]}) * yh_1;
         constant_2[row] <= term_t'($signed(mc)) <<< (row == Rows - 1 ? 3 : 11);
-        step_2[row] <= term_t'($signed(mx)) <<< 1;
+        step_2[row] <= StepW'($signed(mx)) <<< 1;
       end
       affine_2 <= affine_1;
     end
@@ -92,8 +93,13 @@ module afl_geom_persp
         y_term_3[row]   <= (term_t'(y_hi_2[row]) <<< 16) + term_t'(y_lo_2[row]);
         constant_3[row] <= constant_2[row];
         for (int lane = 0; lane < PPC; lane++) begin
-          lane_step_3[row][lane] <= (lane[0] ? step_2[row] : '0) +
-              (lane[1] ? step_2[row] <<< 1 : '0);
+          lane_step_3[row][lane] <= term_t'($signed(
+              (lane[0] ? $signed(
+                  step_2[row]
+              ) : StepW'(0)) + (lane[1] ? $signed(
+                  step_2[row]
+              ) <<< 1 : StepW'(0))
+          ));
         end
       end
       affine_3 <= affine_2;
