@@ -1355,17 +1355,6 @@ latency and read data withheld a quarter of the time, the target is at least
 3.5 pixel-layers per clock. The same target holds for four overlapping 8-bit
 4:2:0 layers at 1:1 or upscale.
 
-spacing pixels per clock passes that wait on the mesh at start
-======= ================ =====================================
-1       2.31             all
-4       3.97             none
-16      3.97             none
-======= ================ =====================================
-
-At spacing 1 the mesh is 8 bytes per pixel. The mesh reads are limited to
-16 bursts of at most 256 bytes in flight, about 20 bytes per clock at that
-latency, so the walk waits on the mesh throughout such a pass.
-=======
 In scale mode the resampler filters one footprint per clock. A quad takes
 one footprint when the tap blocks of all its lanes fit one 8x5 footprint,
 and otherwise as many as it needs, like a warp quad. With whole-number
@@ -1387,8 +1376,18 @@ per output pixel, so the source reads usually set a lower rate.
 A warp quad whose pixels' tap blocks fit one footprint (see "Warp
 footprints") takes one clock, so perspective, affine and mesh passes run at
 PPC pixels per clock, and a quad split into n footprints takes n clocks. The
-mesh reads add to the source reads. With 200 clocks of read latency and the
-bus to itself, a mesh slot filling a 512x256 destination in 64x32 passes
-measures:
+mesh reads add to the source reads. With 200 clocks of read latency, read
+data never withheld and no other reads on the bus, a mesh slot filling a
+512x256 destination in 64x32 passes measures:
 
-======= ================ ==============================
+======= ================ =====================================
+spacing pixels per clock passes that wait on the mesh at start
+======= ================ =====================================
+1       2.31             all
+4       3.97             none
+16      3.97             none
+======= ================ =====================================
+
+At spacing 1 the mesh is 8 bytes per pixel. The mesh reads are limited to
+16 bursts of at most 256 bytes in flight, about 20 bytes per clock at that
+latency, so the walk waits on the mesh throughout such a pass.
