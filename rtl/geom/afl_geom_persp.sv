@@ -57,6 +57,7 @@ module afl_geom_persp
   part_t [Rows-1:0] y_lo_2;
   term_t [Rows-1:0] constant_2;
   logic signed [Rows-1:0][StepW-1:0] step_2;
+  logic signed [Rows-1:0][StepW-1:0] triple_2;
   logic affine_2;
 
   always_ff @(posedge clk) begin
@@ -74,6 +75,8 @@ module afl_geom_persp
         y_lo_2[row] <= $signed({1'b0, my[15:0]}) * yh_1;
         constant_2[row] <= term_t'($signed(mc)) <<< (row == Rows - 1 ? 3 : 11);
         step_2[row] <= StepW'($signed(mx)) <<< 1;
+        // Lane 3 adds three steps, so its multiple is formed here from the 32-bit word
+        triple_2[row] <= (StepW'($signed(mx)) <<< 2) + (StepW'($signed(mx)) <<< 1);
       end
       affine_2 <= affine_1;
     end
@@ -93,13 +96,12 @@ module afl_geom_persp
         y_term_3[row]   <= (term_t'(y_hi_2[row]) <<< 16) + term_t'(y_lo_2[row]);
         constant_3[row] <= constant_2[row];
         for (int lane = 0; lane < PPC; lane++) begin
-          lane_step_3[row][lane] <= term_t'($signed(
-              (lane[0] ? $signed(
-                  step_2[row]
-              ) : StepW'(0)) + (lane[1] ? $signed(
-                  step_2[row]
-              ) <<< 1 : StepW'(0))
-          ));
+          case (lane)
+            0: lane_step_3[row][lane] <= '0;
+            1: lane_step_3[row][lane] <= term_t'($signed(step_2[row]));
+            2: lane_step_3[row][lane] <= term_t'($signed(step_2[row])) <<< 1;
+            default: lane_step_3[row][lane] <= term_t'($signed(triple_2[row]));
+          endcase
         end
       end
       affine_3 <= affine_2;
