@@ -170,7 +170,9 @@ Footprint requests
 
 ``afl_geom_fp`` turns positions into first taps and phases: scale positions
 as the specification's scale rule says, warp positions rounded to the nearest
-1/32 pixel with the first of four taps one column left. First taps are
+1/32 pixel with the first of four taps one column left. A slot whose
+polyphase filter is bypassed gets 1x1 blocks at the 1-tap choice, whatever
+its lengths. First taps are
 clamped to within one block of the source box (for example
 [floor(SrcLeft) - 3, ceil(SrcRight) - 1] for the 4x4 warp block). This
 changes no sample, because the cache clamps every tap to the box, but it lets
