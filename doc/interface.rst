@@ -1411,14 +1411,14 @@ per output pixel, so the source reads usually set a lower rate.
 A warp quad whose pixels' tap blocks fit one footprint (see "Warp
 footprints") takes one clock, so perspective, affine and mesh passes run at
 PPC pixels per clock, and a quad split into n footprints takes n clocks. The
-mesh reads add to the source reads. With 200 clocks of read latency and the
-bus to itself, a mesh slot filling a 512x256 destination in 64x32 passes
-measures:
+mesh reads add to the source reads. With 200 clocks of read latency, read
+data never withheld and no other reads on the bus, a mesh slot filling a
+512x256 destination in 64x32 passes measures:
 
 ======= ================ =====================================
 spacing pixels per clock passes that wait on the mesh at start
 ======= ================ =====================================
-1       2.32             all
+1       2.31             all
 4       3.97             none
 16      3.97             none
 ======= ================ =====================================
