@@ -96,6 +96,11 @@ module              job
 ``afl_geom_split``  one or more footprint requests per quad, and their records
 =================== ==========================================================
 
+Skid buffers (``afl_skid``) sit between the walk, the warp stage, the
+footprint stages and the split, so no ready path crosses more than one of
+these pipelines. In particular the mesh gate's ready, which depends on the
+point buffer, reaches neither the walk nor the perspective pipeline.
+
 Setup takes five stages for the walk bounds, the source position of the first
 quad (the only multiply per pass, split over two stages) and the increments
 per lane, quad and row. The walk then needs only U14.16 adds. Every item of a
@@ -154,7 +159,7 @@ so the buffer holds 18 rows (288 clocks) ahead of the walk; at spacing 2^s
 it holds 2^s times as much, up to the end of the pass and into the next one.
 At spacing 1 the reads are what limits the walk, because the mesh client has
 16 tags of at most eight words each in flight, and with 200 clocks of latency
-``tb_afl_geom_warp`` measures 2.32 pixels per clock there and 3.97 at
+``tb_afl_geom_warp`` measures 2.31 pixels per clock there and 3.97 at
 spacings 4 and 16, where no pass waits on the mesh at its start.
 The interpolation reads the banks, picks each lane's four points and computes
 the bilinear sum exactly in seven stages with three small multiplies (33x8,
@@ -165,7 +170,9 @@ Footprint requests
 
 ``afl_geom_fp`` turns positions into first taps and phases: scale positions
 as the specification's scale rule says, warp positions rounded to the nearest
-1/32 pixel with the first of four taps one column left. First taps are
+1/32 pixel with the first of four taps one column left. A slot whose
+polyphase filter is bypassed gets 1x1 blocks at the 1-tap choice, whatever
+its lengths. First taps are
 clamped to within one block of the source box (for example
 [floor(SrcLeft) - 3, ceil(SrcRight) - 1] for the 4x4 warp block). This
 changes no sample, because the cache clamps every tap to the box, but it lets
@@ -372,7 +379,15 @@ For the convolution all rows are aligned to the block's exponent, their
 exact sums are added, scaled by the adjust factor and rounded once, and the
 edge enhancement works on the exact gain for FP16 sources and on the
 rounded code for fixed-point ones. The last stage picks the separable,
-convolution or bypass result and applies the output clamp.
+convolution or bypass result and applies the output clamp. In scale mode
+the geometry engine places a bypass slot's blocks as 1-tap blocks, so the
+bypass takes the block's first tap there.
+
+The unit testbench (``dv/unit/resampler``) drives random blocks, phases,
+split quads, override tables and FP16 values with large, tiny and special
+exponents through every mode and compares each quad with its own model of
+the interface specification's "Filters" section, which reads the default
+coefficients from the specification's tables.
 
 Block floating point keeps the multipliers at 20 x 10 bits: an FP16 tap
 aligned to its sum's exponent is an 11-bit mantissa with four guard bits
@@ -387,7 +402,7 @@ the column per lane and component). A strip-buffer path, in which the
 horizontal results of a source row are kept and shared by the destination
 rows below, would need far fewer. It is also the only way to reach the
 10-tap filters, whose ten columns or rows never fit one footprint, and it
-is not built. When it is, its buffer is twelve ``afl_ram_1r1w`` rows of
+is not built, so the configuration check refuses 10-tap lengths. When it is, its buffer is twelve ``afl_ram_1r1w`` rows of
 17 quads of 320 bits (four 20-bit components per pixel), which the RAM
 wrapper tiles from seven ``fakeregfile_32x46`` macros per row, 84 in all.
 That is the smallest area of the organizations that give every row its
@@ -398,7 +413,25 @@ Scale-mode rates follow from the requests per quad. At four pixels per
 clock a quad's blocks span 3 steps plus the taps, so 1:1 and upscales fit
 one request with 1-, 2- and 5-tap filters, 2:1 fits one request with
 1- and 2-tap filters and two with 5 taps, and 4:1 needs two requests with
-1 and 2 taps.
+1 and 2 taps and four with 5 taps. We counted exactly these ratios of
+requests to quads at the resampler's input in runs of the four-layer
+throughput test changed by hand to these steps and filters (output 256x128
+at 2:1 and 128x64 at 4:1, not in the test list). Those runs gave the
+pixel-layer rates below, which the source reads limit rather than the
+filters:
+
+======= ======= ======= =======
+step    1 tap   2 taps  5 taps
+======= ======= ======= =======
+1:1     3.725           1.890
+2:1     2.636   1.385   0.761
+4:1     1.279   0.672   0.314
+======= ======= ======= =======
+
+All used 256Bx1 lines (the 1:1 1-tap figure is the throughput test itself,
+at 512x256). At 1:1 with 5 taps a tile's two-pixel apron reaches a third
+256-byte line in every row, and with four layers the neighbouring tiles'
+lines no longer fit the cache. The same run with 64Bx4 lines gives 3.064.
 
 Input color
 -----------

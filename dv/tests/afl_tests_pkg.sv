@@ -19,6 +19,8 @@ package afl_tests_pkg;
   `include "afl_review_tests.svh"
   `include "afl_color_tests.svh"
   `include "afl_yuv_tests.svh"
+  `include "afl_scale_tests.svh"
+  `include "afl_warp_tests.svh"
   `include "afl_yuv_smoke_tests.svh"
 `endif
 
@@ -66,6 +68,24 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_yuv_partial_420_test)
     `AFL_ADD_TEST(afl_yuv_config_errors_test)
     `AFL_ADD_TEST(afl_yuv_perf_4layer_test)
+    `AFL_ADD_TEST(afl_model_warp_selftest)
+    `AFL_ADD_TEST(afl_scale_taps_test)
+    `AFL_ADD_TEST(afl_scale_transpose_test)
+    `AFL_ADD_TEST(afl_scale_fp16_test)
+    `AFL_ADD_TEST(afl_scale_conv_test)
+    `AFL_ADD_TEST(afl_scale_bypass_test)
+    `AFL_ADD_TEST(afl_perf_scale_test)
+    `AFL_ADD_TEST(afl_warp_affine_test)
+    `AFL_ADD_TEST(afl_warp_fp16_test)
+    `AFL_ADD_TEST(afl_warp_perspective_test)
+    `AFL_ADD_TEST(afl_warp_invalid_test)
+    `AFL_ADD_TEST(afl_warp_edge_modes_test)
+    `AFL_ADD_TEST(afl_warp_mesh_test)
+    `AFL_ADD_TEST(afl_warp_mesh_errors_test)
+    `AFL_ADD_TEST(afl_perf_warp_test)
+    `AFL_ADD_TEST(afl_cache_one_way_test)
+    `AFL_ADD_TEST(afl_scale_one_test)
+    `AFL_ADD_TEST(afl_warp_one_test)
     `AFL_ADD_TEST(afl_yuv_smoke_test)
     `AFL_ADD_TEST(afl_perf_yuv_4layer_test)
     `AFL_ADD_TEST(afl_yuv_config_test)
