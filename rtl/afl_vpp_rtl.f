@@ -7,6 +7,7 @@ rtl/cache/afl_cache_pkg.sv
 rtl/frontend/afl_fe_pkg.sv
 rtl/wr_dma/afl_wr_dma_pkg.sv
 rtl/out_color/afl_out_pkg.sv
+rtl/tnr/afl_tnr_pkg.sv
 rtl/blender/afl_blender_pkg.sv
 rtl/if/afl_cfg_if.sv
 rtl/if/afl_fill_if.sv
@@ -81,6 +82,17 @@ rtl/out_color/afl_out_ocsc1.sv
 rtl/out_color/afl_out_oetf.sv
 rtl/out_color/afl_out_pack.sv
 rtl/out_color/afl_out_quantize.sv
+rtl/tnr/afl_tnr_rd_rows.sv
+rtl/tnr/afl_tnr_fetch.sv
+rtl/tnr/afl_tnr_intake.sv
+rtl/tnr/afl_tnr_window.sv
+rtl/tnr/afl_tnr_walk.sv
+rtl/tnr/afl_tnr_alpha.sv
+rtl/tnr/afl_tnr_bilateral.sv
+rtl/tnr/afl_tnr_blend.sv
+rtl/tnr/afl_tnr_core.sv
+rtl/tnr/afl_tnr_pack.sv
+rtl/tnr/afl_tnr_writer.sv
 rtl/tnr/afl_tnr.sv
 rtl/wr_dma/afl_wr_dma.sv
 rtl/wr_dma/afl_wr_fence.sv

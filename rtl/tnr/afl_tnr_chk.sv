@@ -12,8 +12,16 @@ module afl_tnr_chk
     input logic         alpha_req_valid,
     input logic         apron_req_valid,
     input logic         tnr_seg_valid,
-    input logic         alpha_seg_valid
+    input logic         alpha_seg_valid,
+    input logic         result_valid,
+    input logic [5:0]   fifo_count,
+    input logic [6:0]   in_flight,
+    input logic [31:0]  received_count,
+    input logic [31:0]  walk_done,
+    input logic [31:0]  open_count
 );
+
+  localparam int unsigned FifoDepth = 32;
 
   a_tap_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -29,5 +37,20 @@ module afl_tnr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !enable |-> !prev_req_valid && !alpha_req_valid && !apron_req_valid
       && !tnr_seg_valid && !alpha_seg_valid);
+
+  // The walker's credit keeps the result FIFO from overflowing
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(fifo_count) + 32'(in_flight) <= FifoDepth);
+
+  // Tile order: opened, then received, then walked, two slots at most
+  a_tile_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_done <= received_count && received_count <= open_count
+      && open_count <= walk_done + 32'd2);
+
+  // Every result has been counted in flight
+  a_result_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> in_flight != '0);
 
 endmodule

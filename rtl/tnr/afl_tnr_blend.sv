@@ -1,0 +1,71 @@
+// Spatial then temporal blend of one channel, and its n-bit output code.
+// The code is round(o (2^n - 1) / 65535) computed exactly: with
+// x = o (2^n - 1) below 2^26, floor(x / 65535) is (x + (x >> 16) + 1) >> 16,
+// and the remainder decides the rounding. The remainder is never exactly
+// half, so both round-to-nearest modes agree.
+module afl_tnr_blend
+  import afl_pkg::*;
+  import afl_tnr_pkg::*;
+(
+    input  logic         clk,
+    input  logic         beta_blend,
+    input  logic         alpha_blend,
+    input  logic         beta_rne,    // else half away from zero
+    input  logic         alpha_rne,
+    input  logic         ten_bit,
+    input  logic         truncate,
+    input  code16_t      center,
+    input  code16_t      filtered,
+    input  code16_t      previous,
+    input  alpha_t       alpha,
+    input  alpha_t       beta,
+    output logic [9:0]   code
+);
+
+  // 1: spatial blend
+  code16_t spatial_q;
+  code16_t previous_q;
+  alpha_t alpha_q;
+  always_ff @(posedge clk) begin
+    logic signed [39:0] step;
+    logic signed [39:0] delta;
+    delta = 40'(signed'({1'b0, filtered})) - 40'(signed'({1'b0, center}));
+    step = round_shift(delta * 40'(signed'({1'b0, beta})), 10,
+                       beta_rne ? TNR_RND_RNE : TNR_RND_AFZ);
+    spatial_q <= beta_blend ? 16'(40'(signed'({1'b0, center})) + step) : center;
+    previous_q <= previous;
+    alpha_q <= alpha;
+  end
+
+  // 2: temporal blend
+  code16_t blended_q;
+  always_ff @(posedge clk) begin
+    logic signed [39:0] step;
+    logic signed [39:0] delta;
+    delta = 40'(signed'({1'b0, previous_q})) - 40'(signed'({1'b0, spatial_q}));
+    step = round_shift(delta * 40'(signed'({1'b0, alpha_q})), 10,
+                       alpha_rne ? TNR_RND_RNE : TNR_RND_AFZ);
+    blended_q <= alpha_blend ? 16'(40'(signed'({1'b0, spatial_q})) + step) : spatial_q;
+  end
+
+  // 3: scaled value and quotient
+  logic [25:0] scaled_q;
+  logic [9:0] quotient_q;
+  always_ff @(posedge clk) begin
+    logic [25:0] scaled;
+    scaled = ten_bit ? (26'(blended_q) << 10) - 26'(blended_q) : (26'(blended_q) << 8) - 26'(blended_q);
+    scaled_q <= scaled;
+    quotient_q <= 10'((scaled + (scaled >> 16) + 26'd1) >> 16);
+  end
+
+  // 4: rounding
+  logic [9:0] code_q;
+  always_ff @(posedge clk) begin
+    logic [25:0] rest;
+    rest = scaled_q - (26'(quotient_q) << 16) + 26'(quotient_q);
+    code_q <= quotient_q + 10'(!truncate && rest >= 26'd32768);
+  end
+
+  assign code = code_q;
+
+endmodule

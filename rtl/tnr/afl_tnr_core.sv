@@ -1,0 +1,227 @@
+// TNR arithmetic for one output quad per clock: per lane the alpha and beta
+// unit, three bilateral filters and three blends, then the TNR frame pixel
+// format and the row addresses of the TNR frame and the alpha surface. A
+// fixed pipeline of CORE_LATENCY stages without stalls; the walker issues a
+// quad only when the result FIFO behind has room for it.
+module afl_tnr_core
+  import afl_pkg::*;
+  import afl_tnr_pkg::*;
+#(
+    parameter int unsigned CORE_LATENCY = 16
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                clear,
+    input  afl_tnr_cfg_t        tnr_cfg,
+    input  logic                hood_valid,
+    input  tnr_hood_t           hood,
+    output logic                result_valid,
+    output tnr_result_t         result,
+    output logic [ADDR_W-1:0]   tnr_row_addr,
+    output logic [ADDR_W-1:0]   alpha_row_addr
+);
+
+  localparam int unsigned BilateralLatency = TNR_BILATERAL_LATENCY;
+  localparam int unsigned BlendLatency = TNR_BLEND_LATENCY;
+
+  // The alpha unit is one stage shorter than the filters
+  if (TNR_BILATERAL_LATENCY != TNR_ALPHA_LATENCY + 1) begin : g_latency_check
+    $error("alpha and bilateral latencies out of step");
+  end
+  localparam int unsigned AddrLatency = 3;
+
+  typedef struct packed {
+    logic signed [COORD_W:0] x;
+    afl_coord_t              y;
+    logic [3:0]              lanes;
+    logic                    row_end;
+  } position_t;
+
+  // Valid and position beside the arithmetic
+  logic [CORE_LATENCY-1:0] valid_q;
+  position_t position_q[CORE_LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[CORE_LATENCY-2:0], hood_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    position_q[0] <= '{x: hood.x, y: hood.y, lanes: hood.lanes, row_end: hood.row_end};
+    for (int s = 1; s < CORE_LATENCY; s++) begin
+      position_q[s] <= position_q[s-1];
+    end
+  end
+
+  // Settings
+  logic ten_bit;
+  logic truncate;
+  afl_format_e format;
+  assign format = tnr_cfg.out.pixel_format;
+  assign ten_bit = format == FMT_A2R10G10B10;
+  assign truncate = tnr_cfg.out.round_mode == ROUND_TRUNC;
+
+  logic [3:0][CHANNELS-1:0][9:0] code;
+  alpha_t [3:0] stored;
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+    // Alpha and beta
+    tnr_pix_t [2:0][2:0] sad_cur;
+    tnr_pix_t [2:0][2:0] sad_prev;
+    always_comb begin
+      for (int r = 0; r < 3; r++) begin
+        for (int c = 0; c < 3; c++) begin
+          sad_cur[r][c] = hood.cur[r+1][lane+c+1];
+          sad_prev[r][c] = hood.prev[r][lane+c+1];
+        end
+      end
+    end
+
+    alpha_t alpha_stored;
+    alpha_t [1:0] alpha;
+    alpha_t [1:0] beta;
+    alpha_t stored_q;
+    alpha_t [1:0] alpha_q;
+    alpha_t [1:0] beta_q;
+
+    afl_tnr_alpha u_alpha (
+        .clk       (clk),
+        .tnr_cfg   (tnr_cfg),
+        .cur       (sad_cur),
+        .prev      (sad_prev),
+        .prev_alpha(hood.prev_alpha[lane]),
+        .stored    (alpha_stored),
+        .alpha     (alpha),
+        .beta      (beta)
+    );
+
+    // One more stage to meet the bilateral filters
+    always_ff @(posedge clk) begin
+      stored_q <= alpha_stored;
+      alpha_q  <= alpha;
+      beta_q   <= beta;
+    end
+
+    // Center and previous values up to the blend
+    tnr_pix_t center_q[BilateralLatency];
+    tnr_pix_t previous_q[BilateralLatency];
+    always_ff @(posedge clk) begin
+      center_q[0] <= hood.cur[2][lane+2];
+      previous_q[0] <= hood.prev[1][lane+2];
+      for (int s = 1; s < BilateralLatency; s++) begin
+        center_q[s] <= center_q[s-1];
+        previous_q[s] <= previous_q[s-1];
+      end
+    end
+
+    // Alpha surface value up to the format stage
+    alpha_t stored_delay_q[BlendLatency];
+    always_ff @(posedge clk) begin
+      stored_delay_q[0] <= stored_q;
+      for (int s = 1; s < BlendLatency; s++) begin
+        stored_delay_q[s] <= stored_delay_q[s-1];
+      end
+    end
+    assign stored[lane] = stored_delay_q[BlendLatency-1];
+
+    for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
+      localparam int unsigned Class = ch == 1 ? 0 : 1;
+      code16_t [4:0][4:0] taps;
+      code16_t filtered;
+      always_comb begin
+        for (int r = 0; r < 5; r++) begin
+          for (int c = 0; c < 5; c++) begin
+            taps[r][c] = hood.cur[r][lane+c][ch];
+          end
+        end
+      end
+
+      afl_tnr_bilateral u_bilateral (
+          .clk        (clk),
+          .domain_en  (tnr_cfg.ctrl.bilateral_domain),
+          .range_en   (tnr_cfg.ctrl.bilateral_range),
+          .domain     (Class == 0 ? tnr_cfg.domain_coeff[5:0] : tnr_cfg.domain_coeff[11:6]),
+          .range_table(Class == 0 ? tnr_cfg.range_luma : tnr_cfg.range_chroma),
+          .range_shift(Class == 0 ? tnr_cfg.range_shift.luma : tnr_cfg.range_shift.chroma),
+          .taps       (taps),
+          .filtered   (filtered)
+      );
+
+      afl_tnr_blend u_blend (
+          .clk        (clk),
+          .beta_blend (tnr_cfg.ctrl.beta_blend),
+          .alpha_blend(tnr_cfg.ctrl.alpha_blend),
+          .beta_rne   (tnr_cfg.out.beta_round),
+          .alpha_rne  (tnr_cfg.out.alpha_round),
+          .ten_bit    (ten_bit),
+          .truncate   (truncate),
+          .center     (center_q[BilateralLatency-1][ch]),
+          .filtered   (filtered),
+          .previous   (previous_q[BilateralLatency-1][ch]),
+          .alpha      (alpha_q[Class]),
+          .beta       (beta_q[Class]),
+          .code       (code[lane][ch])
+      );
+    end
+  end
+
+  // Format
+  function automatic logic [31:0] format_pixel(input logic [CHANNELS-1:0][9:0] value,
+                                               input afl_format_e fmt);
+    logic [7:0] r;
+    logic [7:0] g;
+    logic [7:0] b;
+    r = value[0][7:0];
+    g = value[1][7:0];
+    b = value[2][7:0];
+    case (fmt)
+      FMT_A2R10G10B10: return {2'b11, value[0], value[1], value[2]};
+      FMT_A8B8G8R8: return {8'hFF, b, g, r};
+      FMT_A8R8G8B8: return {8'hFF, r, g, b};
+      FMT_B8G8R8A8: return {b, g, r, 8'hFF};
+      default: return {r, g, b, 8'hFF};
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < 4; lane++) begin
+      result.pixel[lane] <= format_pixel(code[lane], format);
+      result.alpha[lane] <= 16'(stored[lane]);
+    end
+  end
+
+  assign result.x = position_q[CORE_LATENCY-1].x;
+  assign result.y = position_q[CORE_LATENCY-1].y;
+  assign result.lanes = position_q[CORE_LATENCY-1].lanes;
+  assign result.row_end = position_q[CORE_LATENCY-1].row_end;
+  assign result_valid = valid_q[CORE_LATENCY-1];
+
+  // Row addresses, y x pitch in two halves
+  localparam int unsigned AddrStage = CORE_LATENCY - AddrLatency - 1;
+  logic [31:0] tnr_lo_q;
+  logic [31:0] tnr_hi_q;
+  logic [31:0] alpha_lo_q;
+  logic [31:0] alpha_hi_q;
+  logic [ADDR_W-1:0] tnr_row_q[2];
+  logic [ADDR_W-1:0] alpha_row_q[2];
+
+  always_ff @(posedge clk) begin
+    afl_coord_t y;
+    y = position_q[AddrStage].y;
+    tnr_lo_q <= y * tnr_cfg.plane_pitch[0][15:0];
+    tnr_hi_q <= y * tnr_cfg.plane_pitch[0][31:16];
+    alpha_lo_q <= y * tnr_cfg.alpha_pitch[15:0];
+    alpha_hi_q <= y * tnr_cfg.alpha_pitch[31:16];
+    tnr_row_q[0] <= ADDR_W'(tnr_lo_q) + (ADDR_W'(tnr_hi_q) << 16);
+    alpha_row_q[0] <= ADDR_W'(alpha_lo_q) + (ADDR_W'(alpha_hi_q) << 16);
+    tnr_row_q[1] <= tnr_row_q[0] + tnr_cfg.plane_addr[0][ADDR_W-1:0];
+    alpha_row_q[1] <= alpha_row_q[0] + tnr_cfg.alpha_addr[ADDR_W-1:0];
+  end
+
+  assign tnr_row_addr = tnr_row_q[1];
+  assign alpha_row_addr = alpha_row_q[1];
+
+endmodule
