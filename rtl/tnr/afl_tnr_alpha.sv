@@ -6,17 +6,17 @@ module afl_tnr_alpha
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic                        clk,
+    input  logic                    clk,
     // Only the SAD, alpha and beta fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  afl_tnr_cfg_t                tnr_cfg,
+    input  afl_tnr_cfg_t            tnr_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tnr_pix_t     [2:0][2:0]     cur,         // rows, columns
-    input  tnr_pix_t     [2:0][2:0]     prev,
-    input  alpha_t                      prev_alpha,
-    output alpha_t                      stored,      // luma alpha after the cap
-    output alpha_t       [1:0]          alpha,       // 0 luma, 1 chroma
-    output alpha_t       [1:0]          beta
+    input  tnr_pix_t     [2:0][2:0] cur,         // rows, columns
+    input  tnr_pix_t     [2:0][2:0] prev,
+    input  alpha_t                  prev_alpha,
+    output alpha_t                  stored,      // luma alpha after the cap
+    output alpha_t       [1:0]      alpha,       // 0 luma, 1 chroma
+    output alpha_t       [1:0]      beta
 );
 
   localparam int unsigned Luma = 0;
@@ -56,7 +56,7 @@ module afl_tnr_alpha
   logic [5:0] weight_luma;
   logic [4:0] weight_chroma;
   logic [8:0][19:0] term_q;
-  assign weight_luma = tnr_cfg.sad.weight_luma;
+  assign weight_luma   = tnr_cfg.sad.weight_luma;
   assign weight_chroma = weight_luma > 6'd32 ? 5'd0 : 5'((6'd32 - weight_luma) >> 1);
 
   always_ff @(posedge clk) begin
@@ -89,8 +89,8 @@ module afl_tnr_alpha
   logic [10:0] lut_low_q;
   logic signed [21:0] lut_product_q;
   always_ff @(posedge clk) begin
-    logic [2:0] segment;
-    logic [8:0] fraction;
+    logic [ 2:0] segment;
+    logic [ 8:0] fraction;
     logic [10:0] low;
     logic [10:0] high;
     segment = m_q[11:9];
@@ -109,7 +109,7 @@ module afl_tnr_alpha
     logic signed [39:0] step;
     /* verilator lint_on UNUSEDSIGNAL */
     logic signed [12:0] value;
-    step = round_shift(40'(lut_product_q), 9, calc_round);
+    step  = round_shift(40'(lut_product_q), 9, calc_round);
     value = 13'(signed'({2'b00, lut_low_q})) + 13'(step);
     a0_q <= value > 13'sd1024 ? 11'd1024 : 11'(value);
   end
@@ -119,8 +119,8 @@ module afl_tnr_alpha
   always_ff @(posedge clk) begin
     logic [10:0] bound_min[2];
     logic [10:0] bound_max[2];
-    bound_min[Luma] = tnr_cfg.alpha.min_luma;
-    bound_max[Luma] = tnr_cfg.alpha.max_luma;
+    bound_min[Luma]   = tnr_cfg.alpha.min_luma;
+    bound_max[Luma]   = tnr_cfg.alpha.max_luma;
     bound_min[Chroma] = tnr_cfg.alpha.min_chroma;
     bound_max[Chroma] = tnr_cfg.alpha.max_chroma;
     for (int cls = 0; cls < 2; cls++) begin
@@ -154,16 +154,16 @@ module afl_tnr_alpha
 
   // 9: beta slope
   alpha_t [1:0] alpha9_q;
-  logic signed [13:0] beta_ramp_q[2];
+  logic signed [19:0] beta_ramp_q[2];
   always_ff @(posedge clk) begin
     for (int cls = 0; cls < 2; cls++) begin
-      // The drop is at most 14 bits with its sign
+      // The drop is at most 18 bits with its sign
       /* verilator lint_off UNUSEDSIGNAL */
       logic signed [39:0] drop;
       /* verilator lint_on UNUSEDSIGNAL */
       drop = round_shift((40'(tnr_cfg.beta.x1) - 40'(alpha_q[cls])) * 40'(tnr_cfg.beta.step), 5,
                          beta_round);
-      beta_ramp_q[cls] <= 14'(signed'({3'b000, tnr_cfg.beta.max})) - 14'(drop);
+      beta_ramp_q[cls] <= 20'(signed'({9'd0, tnr_cfg.beta.max})) - 20'(drop);
       alpha9_q[cls] <= alpha_q[cls];
     end
     stored_q[9] <= stored_q[8];
@@ -174,16 +174,16 @@ module afl_tnr_alpha
   alpha_t [1:0] beta_q;
   always_ff @(posedge clk) begin
     for (int cls = 0; cls < 2; cls++) begin
-      logic signed [13:0] value;
+      logic signed [19:0] value;
       if (alpha9_q[cls] >= tnr_cfg.beta.x1) begin
-        value = 14'(tnr_cfg.beta.max);
+        value = 20'(tnr_cfg.beta.max);
       end else if (alpha9_q[cls] <= tnr_cfg.beta.x2) begin
-        value = 14'(tnr_cfg.beta.min);
+        value = 20'(tnr_cfg.beta.min);
       end else begin
         value = beta_ramp_q[cls];
       end
       if (value < 0) value = '0;
-      if (value > 14'sd1024) value = 14'sd1024;
+      if (value > 20'sd1024) value = 20'sd1024;
       beta_q[cls] <= 11'(value);
       alpha10_q[cls] <= alpha9_q[cls];
     end
@@ -191,7 +191,7 @@ module afl_tnr_alpha
   end
 
   assign stored = stored_q[10];
-  assign alpha = alpha10_q;
-  assign beta = beta_q;
+  assign alpha  = alpha10_q;
+  assign beta   = beta_q;
 
 endmodule

@@ -8,14 +8,14 @@ module afl_tnr_bilateral
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  domain_en,
-    input  logic                  range_en,
-    input  logic [5:0][7:0]       domain,
-    input  logic [63:0][7:0]      range_table,
-    input  logic [3:0]            range_shift,
-    input  code16_t [4:0][4:0]    taps,         // rows, columns
-    output code16_t               filtered
+    input  logic                clk,
+    input  logic                domain_en,
+    input  logic                range_en,
+    input  logic    [ 5:0][7:0] domain,
+    input  logic    [63:0][7:0] range_table,
+    input  logic    [ 3:0]      range_shift,
+    input  code16_t [ 4:0][4:0] taps,         // rows, columns
+    output code16_t             filtered
 );
 
   localparam int unsigned Taps = 25;
@@ -75,7 +75,7 @@ module afl_tnr_bilateral
     for (int t = 0; t < Taps; t++) begin
       logic [8:0] d;
       logic [8:0] r;
-      d = domain_en ? 9'(domain[domain_index(t / 5 - 2, t % 5 - 2)]) : 9'd256;
+      d = domain_en ? 9'(domain[domain_index(t/5-2, t%5-2)]) : 9'd256;
       r = range_en ? 9'(range_table[index_q[t]]) : 9'd256;
       weight_q[t] <= 9'((18'(d) * 18'(r)) >> 8);
     end
@@ -84,7 +84,7 @@ module afl_tnr_bilateral
 
   // 3: products
   logic [Taps-1:0][24:0] product_q;
-  logic [Taps-1:0][8:0] weight3_q;
+  logic [Taps-1:0][ 8:0] weight3_q;
   always_ff @(posedge clk) begin
     for (int t = 0; t < Taps; t++) begin
       product_q[t] <= 25'(weight_q[t] * value2_q[t]);
@@ -142,6 +142,10 @@ module afl_tnr_bilateral
     normal_q <= weight_total_q << (4'd12 - exponent);
     empty_q[6] <= weight_total_q == '0;
     sum_q[6] <= sum_q[5];
+    for (int s = 7; s <= 10; s++) begin
+      exponent_q[s] <= exponent_q[s-1];
+      empty_q[s] <= empty_q[s-1];
+    end
   end
 
   // 7: seed
@@ -160,15 +164,15 @@ module afl_tnr_bilateral
     logic [29:0] d;
     d = 30'd1 << 29;
     d = d - 30'(normal7_q * seed_q);
-    error_q <= 19'(d >> 10);
-    seed8_q <= seed_q;
+    error_q  <= 19'(d >> 10);
+    seed8_q  <= seed_q;
     sum_q[8] <= sum_q[7];
   end
 
   // 9: Newton step
   logic [24:0] recip_q;
   always_ff @(posedge clk) begin
-    recip_q <= 25'((35'(seed8_q) * 35'(error_q)) >> 10);
+    recip_q  <= 25'((35'(seed8_q) * 35'(error_q)) >> 10);
     sum_q[9] <= sum_q[8];
   end
 
@@ -192,13 +196,6 @@ module afl_tnr_bilateral
       filtered_q <= center_q[10];
     end else begin
       filtered_q <= rounded > 56'd65535 ? 16'hFFFF : 16'(rounded);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 7; s <= 10; s++) begin
-      exponent_q[s] <= exponent_q[s-1];
-      empty_q[s] <= empty_q[s-1];
     end
   end
 

@@ -7,31 +7,31 @@ module afl_tnr_blend
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic         clk,
-    input  logic         beta_blend,
-    input  logic         alpha_blend,
-    input  logic         beta_rne,    // else half away from zero
-    input  logic         alpha_rne,
-    input  logic         ten_bit,
-    input  logic         truncate,
-    input  code16_t      center,
-    input  code16_t      filtered,
-    input  code16_t      previous,
-    input  alpha_t       alpha,
-    input  alpha_t       beta,
-    output logic [9:0]   code
+    input  logic          clk,
+    input  logic          beta_blend,
+    input  logic          alpha_blend,
+    input  logic          beta_rne,     // else half away from zero
+    input  logic          alpha_rne,
+    input  logic          ten_bit,
+    input  logic          truncate,
+    input  code16_t       center,
+    input  code16_t       filtered,
+    input  code16_t       previous,
+    input  alpha_t        alpha,
+    input  alpha_t        beta,
+    output logic    [9:0] code
 );
 
   // 1: spatial blend
   code16_t spatial_q;
   code16_t previous_q;
-  alpha_t alpha_q;
+  alpha_t  alpha_q;
   always_ff @(posedge clk) begin
     logic signed [39:0] step;
     logic signed [39:0] delta;
     delta = 40'(signed'({1'b0, filtered})) - 40'(signed'({1'b0, center}));
-    step = round_shift(delta * 40'(signed'({1'b0, beta})), 10,
-                       beta_rne ? TNR_RND_RNE : TNR_RND_AFZ);
+    step =
+        round_shift(delta * 40'(signed'({1'b0, beta})), 10, beta_rne ? TNR_RND_RNE : TNR_RND_AFZ);
     spatial_q <= beta_blend ? 16'(40'(signed'({1'b0, center})) + step) : center;
     previous_q <= previous;
     alpha_q <= alpha;
@@ -50,11 +50,11 @@ module afl_tnr_blend
 
   // 3: scaled value and quotient
   logic [25:0] scaled_q;
-  logic [9:0] quotient_q;
+  logic [ 9:0] quotient_q;
   always_ff @(posedge clk) begin
     logic [25:0] scaled;
     scaled = ten_bit ? (26'(blended_q) << 10) - 26'(blended_q) : (26'(blended_q) << 8) - 26'(blended_q);
-    scaled_q <= scaled;
+    scaled_q   <= scaled;
     quotient_q <= 10'((scaled + (scaled >> 16) + 26'd1) >> 16);
   end
 

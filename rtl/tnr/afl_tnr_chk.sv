@@ -2,23 +2,23 @@
 module afl_tnr_chk
   import afl_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         enable,
-    input logic         tap_valid,
-    input logic         tap_ready,
-    input afl_tnr_tap_t tap_data,
-    input logic         prev_req_valid,
-    input logic         alpha_req_valid,
-    input logic         apron_req_valid,
-    input logic         tnr_seg_valid,
-    input logic         alpha_seg_valid,
-    input logic         result_valid,
-    input logic [5:0]   fifo_count,
-    input logic [6:0]   in_flight,
-    input logic [31:0]  received_count,
-    input logic [31:0]  walk_done,
-    input logic [31:0]  open_count
+    input logic                clk,
+    input logic                rst_n,
+    input logic                enable,
+    input logic                tap_valid,
+    input logic                tap_ready,
+    input afl_tnr_tap_t        tap_data,
+    input logic                prev_req_valid,
+    input logic                alpha_req_valid,
+    input logic                apron_req_valid,
+    input logic                tnr_seg_valid,
+    input logic                alpha_seg_valid,
+    input logic                result_valid,
+    input logic         [ 5:0] fifo_count,
+    input logic         [ 6:0] in_flight,
+    input logic         [31:0] received_count,
+    input logic         [31:0] walk_done,
+    input logic         [31:0] open_count
 );
 
   localparam int unsigned FifoDepth = 32;

@@ -9,16 +9,16 @@ module afl_tnr_core
 #(
     parameter int unsigned CORE_LATENCY = 16
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                clear,
-    input  afl_tnr_cfg_t        tnr_cfg,
-    input  logic                hood_valid,
-    input  tnr_hood_t           hood,
-    output logic                result_valid,
-    output tnr_result_t         result,
-    output logic [ADDR_W-1:0]   tnr_row_addr,
-    output logic [ADDR_W-1:0]   alpha_row_addr
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      clear,
+    input  afl_tnr_cfg_t              tnr_cfg,
+    input  logic                      hood_valid,
+    input  tnr_hood_t                 hood,
+    output logic                      result_valid,
+    output tnr_result_t               result,
+    output logic         [ADDR_W-1:0] tnr_row_addr,
+    output logic         [ADDR_W-1:0] alpha_row_addr
 );
 
   localparam int unsigned BilateralLatency = TNR_BILATERAL_LATENCY;
@@ -60,8 +60,8 @@ module afl_tnr_core
   logic ten_bit;
   logic truncate;
   afl_format_e format;
-  assign format = tnr_cfg.out.pixel_format;
-  assign ten_bit = format == FMT_A2R10G10B10;
+  assign format   = tnr_cfg.out.pixel_format;
+  assign ten_bit  = format == FMT_A2R10G10B10;
   assign truncate = tnr_cfg.out.round_mode == ROUND_TRUNC;
 
   logic [3:0][CHANNELS-1:0][9:0] code;
@@ -74,7 +74,7 @@ module afl_tnr_core
     always_comb begin
       for (int r = 0; r < 3; r++) begin
         for (int c = 0; c < 3; c++) begin
-          sad_cur[r][c] = hood.cur[r+1][lane+c+1];
+          sad_cur[r][c]  = hood.cur[r+1][lane+c+1];
           sad_prev[r][c] = hood.prev[r][lane+c+1];
         end
       end
@@ -106,13 +106,13 @@ module afl_tnr_core
     end
 
     // Center and previous values up to the blend
-    tnr_pix_t center_q[BilateralLatency];
+    tnr_pix_t center_q  [BilateralLatency];
     tnr_pix_t previous_q[BilateralLatency];
     always_ff @(posedge clk) begin
-      center_q[0] <= hood.cur[2][lane+2];
+      center_q[0]   <= hood.cur[2][lane+2];
       previous_q[0] <= hood.prev[1][lane+2];
       for (int s = 1; s < BilateralLatency; s++) begin
-        center_q[s] <= center_q[s-1];
+        center_q[s]   <= center_q[s-1];
         previous_q[s] <= previous_q[s-1];
       end
     end
@@ -221,7 +221,7 @@ module afl_tnr_core
     alpha_row_q[1] <= alpha_row_q[0] + tnr_cfg.alpha_addr[ADDR_W-1:0];
   end
 
-  assign tnr_row_addr = tnr_row_q[1];
+  assign tnr_row_addr   = tnr_row_q[1];
   assign alpha_row_addr = alpha_row_q[1];
 
 endmodule

@@ -9,46 +9,46 @@ module afl_tnr_fetch
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   clear,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                clear,
     // Job settings
-    input  afl_coord_t             width,     // W
-    input  afl_coord_t             height,    // H
-    input  afl_coord_t             tile_cols, // tiles per row
+    input  afl_coord_t                          width,          // W
+    input  afl_coord_t                          height,         // H
+    input  afl_coord_t                          tile_cols,      // tiles per row
     // Only the surface fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  afl_tnr_cfg_t           tnr_cfg,
+    input  afl_tnr_cfg_t                        tnr_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // Tile to open
-    input  logic                   open_valid,
-    output logic                   open_ready,
-    input  logic                   open_slot,
-    input  tnr_tile_t              open_tile,
-    input  logic [31:0]            open_index,
-    input  logic [31:0]            fence_count,
-    output logic [1:0]             slot_ready,
-    output logic                   idle,
+    input  logic                                open_valid,
+    output logic                                open_ready,
+    input  logic                                open_slot,
+    input  tnr_tile_t                           open_tile,
+    input  logic                   [      31:0] open_index,
+    input  logic                   [      31:0] fence_count,
+    output logic                   [       1:0] slot_ready,
+    output logic                                idle,
     // Read clients
-           afl_rd_client_if.client prev_rd,
-           afl_rd_client_if.client alpha_rd,
-           afl_rd_client_if.client apron_rd,
+           afl_rd_client_if.client              prev_rd,
+           afl_rd_client_if.client              alpha_rd,
+           afl_rd_client_if.client              apron_rd,
     // Window writes
-    output logic                   prev_wr_en,
-    output logic                   prev_wr_slot,
-    output logic [5:0]             prev_wr_row,
-    output logic [3:0]             prev_wr_word,
-    output logic [AXI_DW-1:0]      prev_wr_data,
-    output logic                   alpha_wr_en,
-    output logic                   alpha_wr_slot,
-    output logic [5:0]             alpha_wr_row,
-    output logic [3:0]             alpha_wr_word,
-    output logic [AXI_DW-1:0]      alpha_wr_data,
-    output logic                   apron_wr_en,
-    output logic                   apron_wr_slot,
-    output logic [5:0]             apron_wr_row,
-    output logic [3:0]             apron_wr_word,
-    output logic [AXI_DW-1:0]      apron_wr_data
+    output logic                                prev_wr_en,
+    output logic                                prev_wr_slot,
+    output logic                   [       5:0] prev_wr_row,
+    output logic                   [       3:0] prev_wr_word,
+    output logic                   [AXI_DW-1:0] prev_wr_data,
+    output logic                                alpha_wr_en,
+    output logic                                alpha_wr_slot,
+    output logic                   [       5:0] alpha_wr_row,
+    output logic                   [       3:0] alpha_wr_word,
+    output logic                   [AXI_DW-1:0] alpha_wr_data,
+    output logic                                apron_wr_en,
+    output logic                                apron_wr_slot,
+    output logic                   [       5:0] apron_wr_row,
+    output logic                   [       3:0] apron_wr_word,
+    output logic                   [AXI_DW-1:0] apron_wr_data
 );
 
   typedef enum logic [2:0] {
@@ -126,9 +126,9 @@ module afl_tnr_fetch
   // Ranges
   always_ff @(posedge clk) begin
     if (state_q == FETCH_IDLE && open_valid) begin
-      slot_q  <= open_slot;
-      tile_q  <= open_tile;
-      index_q <= open_index;
+      slot_q   <= open_slot;
+      tile_q   <= open_tile;
+      index_q  <= open_index;
       tile_w_q <= open_tile.last_col ? 7'(width - open_tile.tx) : 7'(TILE_W);
       tile_h_q <= open_tile.last_row ? 6'(height - open_tile.ty) : 6'(TILE_H);
     end
@@ -141,8 +141,8 @@ module afl_tnr_fetch
       band_q <= !tile_q.ty[TILE_Y_BITS];
     end
     if (state_q == FETCH_PRODUCT) begin
-      prev_lo_q <= prev_y0_q * tnr_cfg.prev_pitch[0][15:0];
-      prev_hi_q <= prev_y0_q * tnr_cfg.prev_pitch[0][31:16];
+      prev_lo_q  <= prev_y0_q * tnr_cfg.prev_pitch[0][15:0];
+      prev_hi_q  <= prev_y0_q * tnr_cfg.prev_pitch[0][31:16];
       alpha_lo_q <= alpha_y0_q * tnr_cfg.alpha_pitch[15:0];
       alpha_hi_q <= alpha_y0_q * tnr_cfg.alpha_pitch[31:16];
     end

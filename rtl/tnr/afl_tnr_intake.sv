@@ -6,36 +6,36 @@ module afl_tnr_intake
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         clear,
-    input  afl_coord_t                   height,
-    input  logic          [ADDR_W-1:0]   apron_addr,
-    input  logic          [31:0]         apron_pitch,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      clear,
+    input  afl_coord_t                height,
+    input  logic         [ADDR_W-1:0] apron_addr,
+    input  logic         [      31:0] apron_pitch,
     // Tap
-    input  logic                         tap_valid,
-    output logic                         tap_ready,
-    input  afl_tnr_tap_t                 tap_data,
+    input  logic                      tap_valid,
+    output logic                      tap_ready,
+    input  afl_tnr_tap_t              tap_data,
     // Tile order
-    input  logic          [31:0]         open_count,     // tiles with a slot
-    input  logic          [31:0]         walk_started,   // tiles whose walk has begun
-    output logic          [31:0]         received_count,
-    output logic                         busy,
+    input  logic         [      31:0] open_count,      // tiles with a slot
+    input  logic         [      31:0] walk_started,    // tiles whose walk has begun
+    output logic         [      31:0] received_count,
+    output logic                      busy,
     // Window write
-    output logic                         wr_en,
-    output logic          [2:0]          wr_bank,
-    output logic          [7:0]          wr_addr,
-    output tnr_quad_t                    wr_data,
+    output logic                      wr_en,
+    output logic         [       2:0] wr_bank,
+    output logic         [       7:0] wr_addr,
+    output tnr_quad_t                 wr_data,
     // Apron segments
-    output logic                         seg_valid,
-    input  logic                         seg_ready,
-    output afl_wr_seg_t                  seg
+    output logic                      seg_valid,
+    input  logic                      seg_ready,
+    output afl_wr_seg_t               seg
 );
 
   // Conversion, first half: the value as an integer X / 2^24
   typedef struct packed {
-    logic       zero;
-    logic       one;
+    logic        zero;
+    logic        one;
     logic [24:0] scaled;
   } scaled_t;
 
@@ -190,7 +190,7 @@ module afl_tnr_intake
       seg_q.fence <= s1_fence_q;
       for (int k = 0; k < 4; k++) begin
         seg_q.data[64*k+:64] <= {16'd0, codes[k][2], codes[k][1], codes[k][0]};
-        seg_q.strb[8*k+:8] <= {8{s1_lanes_q[k]}};
+        seg_q.strb[8*k+:8]   <= {8{s1_lanes_q[k]}};
       end
     end
   end

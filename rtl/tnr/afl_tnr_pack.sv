@@ -10,19 +10,19 @@ module afl_tnr_pack
 #(
     parameter int unsigned PIXEL_BYTES = 4
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  in_valid,
-    output logic                                  in_ready,
-    input  logic        [ADDR_W-1:0]              in_row_addr,
-    input  logic signed [COORD_W:0]               in_x,
-    input  logic        [3:0]                     in_lanes,
-    input  logic                                  in_row_end,
-    input  logic        [4*PIXEL_BYTES*8-1:0]     in_data,
-    output logic                                  seg_valid,
-    input  logic                                  seg_ready,
-    output afl_wr_seg_t                           seg,
-    output logic                                  idle
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              in_valid,
+    output logic                              in_ready,
+    input  logic        [         ADDR_W-1:0] in_row_addr,
+    input  logic signed [          COORD_W:0] in_x,
+    input  logic        [                3:0] in_lanes,
+    input  logic                              in_row_end,
+    input  logic        [4*PIXEL_BYTES*8-1:0] in_data,
+    output logic                              seg_valid,
+    input  logic                              seg_ready,
+    output afl_wr_seg_t                       seg,
+    output logic                              idle
 );
 
   localparam int unsigned QuadBytes = 4 * PIXEL_BYTES;
@@ -38,7 +38,7 @@ module afl_tnr_pack
   logic a_take;
   logic b_take;
 
-  assign a_take = in_valid && (!a_valid_q || b_take);
+  assign a_take   = in_valid && (!a_valid_q || b_take);
   assign in_ready = !a_valid_q || b_take;
 
   always_ff @(posedge clk) begin
@@ -51,7 +51,7 @@ module afl_tnr_pack
 
   always_ff @(posedge clk) begin
     if (a_take) begin
-      a_addr_q <= in_row_addr + ADDR_W'(in_x * (COORD_W + 1)'(PIXEL_BYTES));
+      a_addr_q <= in_row_addr + (ADDR_W'(in_x) << $clog2(PIXEL_BYTES));
       a_lanes_q <= in_lanes;
       a_row_end_q <= in_row_end;
       a_data_q <= in_data;
@@ -87,7 +87,7 @@ module afl_tnr_pack
   logic [WORD_W-1:0] next_data;
   logic [WORD_BYTES-1:0] next_strb;
 
-  assign word = a_addr_q[ADDR_W-1:5];
+  assign word   = a_addr_q[ADDR_W-1:5];
   assign offset = a_addr_q[4:0];
 
   always_comb begin
@@ -109,20 +109,25 @@ module afl_tnr_pack
       low_strb = low_strb | open_strb_q;
     end
 
-    push_count = '0;
-    push_index = 1'b0;
+    push_count  = '0;
+    push_index  = 1'b0;
     push_seg[0] = '0;
     push_seg[1] = '0;
-    next_open = open_q;
-    next_word = open_word_q;
-    next_data = open_data_q;
-    next_strb = open_strb_q;
+    next_open   = open_q;
+    next_word   = open_word_q;
+    next_data   = open_data_q;
+    next_strb   = open_strb_q;
 
     if (b_take) begin
       if (shifted_strb[2*WORD_BYTES-1:WORD_BYTES] != '0) begin
         // Straddle: the lower word is complete
         if (low_strb != '0) begin
-          push_seg[push_index] = '{addr: {word, 5'd0}, data: low_data, strb: low_strb, fence: 1'b0};
+          push_seg[push_index] = '{
+              addr: {word, 5'd0},
+              data: low_data,
+              strb: low_strb,
+              fence: 1'b0
+          };
           push_count = push_count + 2'd1;
           push_index = 1'b1;
         end
@@ -133,7 +138,12 @@ module afl_tnr_pack
       end else if (32'(offset) + QuadBytes == WORD_BYTES) begin
         // Ends on the word boundary: complete
         if (low_strb != '0) begin
-          push_seg[push_index] = '{addr: {word, 5'd0}, data: low_data, strb: low_strb, fence: 1'b0};
+          push_seg[push_index] = '{
+              addr: {word, 5'd0},
+              data: low_data,
+              strb: low_strb,
+              fence: 1'b0
+          };
           push_count = push_count + 2'd1;
           push_index = 1'b1;
         end
@@ -147,7 +157,12 @@ module afl_tnr_pack
       end
       if (a_row_end_q) begin
         if (next_strb != '0) begin
-          push_seg[push_index] = '{addr: {next_word, 5'd0}, data: next_data, strb: next_strb, fence: 1'b0};
+          push_seg[push_index] = '{
+              addr: {next_word, 5'd0},
+              data: next_data,
+              strb: next_strb,
+              fence: 1'b0
+          };
           push_count = push_count + 2'd1;
           push_index = 1'b1;
         end
@@ -180,7 +195,7 @@ module afl_tnr_pack
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
-      head_q <= '0;
+      head_q  <= '0;
     end else begin
       count_q <= count_q + CountW'(push_count) - CountW'(pop);
       if (pop) begin

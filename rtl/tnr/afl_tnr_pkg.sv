@@ -45,18 +45,18 @@ package afl_tnr_pkg;
   // Neighbourhood of one output quad: 5 rows x 8 columns of the current
   // frame and 3 x 8 of the previous, both starting two columns left of lane 0
   typedef struct packed {
-    tnr_pix_t [4:0][7:0] cur;
-    tnr_pix_t [2:0][7:0] prev;
-    alpha_t [3:0]        prev_alpha;
-    logic signed [COORD_W:0] x;  // lane 0
-    afl_coord_t          y;
-    logic [3:0]          lanes;
-    logic                row_end;
+    tnr_pix_t [4:0][7:0]     cur;
+    tnr_pix_t [2:0][7:0]     prev;
+    alpha_t [3:0]            prev_alpha;
+    logic signed [COORD_W:0] x;           // lane 0
+    afl_coord_t              y;
+    logic [3:0]              lanes;
+    logic                    row_end;
   } tnr_hood_t;
 
   // Result of one output quad, ahead of packing
   typedef struct packed {
-    logic [3:0][31:0]        pixel;  // formatted TNR frame pixels
+    logic [3:0][31:0]        pixel;    // formatted TNR frame pixels
     logic [3:0][15:0]        alpha;
     logic signed [COORD_W:0] x;
     afl_coord_t              y;
@@ -72,8 +72,8 @@ package afl_tnr_pkg;
   } tnr_round_e;
 
   // Signed t / 2^k rounded, t of up to 40 bits
-  function automatic logic signed [39:0] round_shift(input logic signed [39:0] t, input int unsigned k,
-                                                     input tnr_round_e mode);
+  function automatic logic signed [39:0] round_shift(input logic signed [39:0] t,
+                                                     input int unsigned k, input tnr_round_e mode);
     logic [39:0] magnitude;
     logic [39:0] quotient;
     logic [39:0] rest;

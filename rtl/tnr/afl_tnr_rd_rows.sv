@@ -6,27 +6,27 @@
 module afl_tnr_rd_rows
   import afl_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       clear,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                clear,
     // Rows of one tile
-    input  logic                       start,
-    output logic                       start_ready,
-    input  logic                       start_slot,
-    input  logic        [ADDR_W-1:0]   start_addr,   // row 0, word 0
-    input  logic        [31:0]         pitch,
-    input  logic        [5:0]          start_row,    // window row of row 0
-    input  logic        [5:0]          rows,         // 1 or more
-    input  logic        [4:0]          words,        // per row, 1 to 16
-    output logic        [1:0]          slot_done,    // nothing issued or outstanding
-    output logic                       idle,
-           afl_rd_client_if.client     rd,
+    input  logic                                start,
+    output logic                                start_ready,
+    input  logic                                start_slot,
+    input  logic                   [ADDR_W-1:0] start_addr,   // row 0, word 0
+    input  logic                   [      31:0] pitch,
+    input  logic                   [       5:0] start_row,    // window row of row 0
+    input  logic                   [       5:0] rows,         // 1 or more
+    input  logic                   [       4:0] words,        // per row, 1 to 16
+    output logic                   [       1:0] slot_done,    // nothing issued or outstanding
+    output logic                                idle,
+           afl_rd_client_if.client              rd,
     // Window write
-    output logic                       wr_en,
-    output logic                       wr_slot,
-    output logic        [5:0]          wr_row,
-    output logic        [3:0]          wr_word,
-    output logic        [AXI_DW-1:0]   wr_data
+    output logic                                wr_en,
+    output logic                                wr_slot,
+    output logic                   [       5:0] wr_row,
+    output logic                   [       3:0] wr_word,
+    output logic                   [AXI_DW-1:0] wr_data
 );
 
   localparam int unsigned Tags = 1 << RD_TAG_W;
@@ -39,29 +39,29 @@ module afl_tnr_rd_rows
   } tag_entry_t;
 
   // Walk state
-  logic              busy_q;
-  logic              slot_q;
-  logic [ADDR_W-1:0] row_addr_q;
-  logic [31:0]       pitch_q;
-  logic [5:0]        row_q;
-  logic [5:0]        rows_left_q;
-  logic [4:0]        words_q;
-  logic [4:0]        word_q;
+  logic                      busy_q;
+  logic                      slot_q;
+  logic       [  ADDR_W-1:0] row_addr_q;
+  logic       [        31:0] pitch_q;
+  logic       [         5:0] row_q;
+  logic       [         5:0] rows_left_q;
+  logic       [         4:0] words_q;
+  logic       [         4:0] word_q;
 
   // Tags
-  tag_entry_t        table_q[Tags];
-  logic [Tags-1:0]   used_q;
-  logic [RD_TAG_W-1:0] free_tag;
-  logic              any_free;
-  logic [CountW-1:0] outstanding_q[2];
+  tag_entry_t                table_q      [Tags];
+  logic       [    Tags-1:0] used_q;
+  logic       [RD_TAG_W-1:0] free_tag;
+  logic                      any_free;
+  logic       [  CountW-1:0] outstanding_q[   2];
 
   // Burst
-  logic [ADDR_W-1:0] burst_addr;
-  logic [4:0]        words_left;
-  logic [7:0]        to_boundary;
-  logic [4:0]        burst_words;
-  logic              issue;
-  logic              row_done;
+  logic       [  ADDR_W-1:0] burst_addr;
+  logic       [         4:0] words_left;
+  logic       [         7:0] to_boundary;
+  logic       [         4:0] burst_words;
+  logic                      issue;
+  logic                      row_done;
 
   always_comb begin
     free_tag = '0;
@@ -74,8 +74,8 @@ module afl_tnr_rd_rows
     end
   end
 
-  assign burst_addr = row_addr_q + (ADDR_W'(word_q) << 5);
-  assign words_left = words_q - word_q;
+  assign burst_addr  = row_addr_q + (ADDR_W'(word_q) << 5);
+  assign words_left  = words_q - word_q;
   assign to_boundary = 8'd128 - {1'b0, burst_addr[11:5]};
 
   always_comb begin

@@ -8,33 +8,33 @@ module afl_tnr_walk
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               clear,
-    input  afl_coord_t                         width,
-    input  afl_coord_t                         height,
-    input  afl_bit_pad_e                       bit_pad,
-    input  afl_format_e                        format,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      clear,
+    input  afl_coord_t                                width,
+    input  afl_coord_t                                height,
+    input  afl_bit_pad_e                              bit_pad,
+    input  afl_format_e                               format,
     // Tile to walk
-    input  logic                               tile_valid,  // received and fetched
-    input  tnr_tile_t                          tile,
-    input  logic                               room,        // downstream can take a quad
-    output logic               [31:0]          started_count,
-    output logic               [31:0]          done_count,
-    output logic                               busy,
+    input  logic                                      tile_valid,     // received and fetched
+    input  tnr_tile_t                                 tile,
+    input  logic                                      room,           // downstream can take a quad
+    output logic         [          31:0]             started_count,
+    output logic         [          31:0]             done_count,
+    output logic                                      busy,
     // Window reads
-    output logic                               rd_en,
-    output logic  [CUR_BANKS-1:0][7:0]         cur_rd_addr,
-    output logic               [4:0]           apron_rd_addr,
-    output logic  [PREV_BANKS-1:0][7:0]        prev_rd_addr,
-    output logic               [8:0]           alpha_rd_addr,
-    input  tnr_quad_t          [CUR_BANKS-1:0] cur_rd_data,
-    input  tnr_quad_t          [APRON_ROWS-1:0] apron_rd_data,
-    input  logic  [PREV_BANKS-1:0][AXI_DW-1:0] prev_rd_data,
-    input  logic               [AXI_DW-1:0]    alpha_rd_data,
+    output logic                                      rd_en,
+    output logic         [ CUR_BANKS-1:0][       7:0] cur_rd_addr,
+    output logic         [           4:0]             apron_rd_addr,
+    output logic         [PREV_BANKS-1:0][       7:0] prev_rd_addr,
+    output logic         [           8:0]             alpha_rd_addr,
+    input  tnr_quad_t    [ CUR_BANKS-1:0]             cur_rd_data,
+    input  tnr_quad_t    [APRON_ROWS-1:0]             apron_rd_data,
+    input  logic         [PREV_BANKS-1:0][AXI_DW-1:0] prev_rd_data,
+    input  logic         [    AXI_DW-1:0]             alpha_rd_data,
     // Neighbourhoods
-    output logic                               hood_valid,
-    output tnr_hood_t                          hood
+    output logic                                      hood_valid,
+    output tnr_hood_t                                 hood
 );
 
   typedef enum logic [1:0] {
@@ -44,20 +44,20 @@ module afl_tnr_walk
   } walk_state_e;
 
   typedef struct packed {
-    logic       slot;
-    logic [5:0] j;
-    logic [4:0] k;
-    logic       row_end;
-    logic       tile_last;
-    afl_coord_t tx;
-    afl_coord_t ty;
-    logic [5:0] row_lo;
-    logic [5:0] row_hi;
-    logic [5:0] prev_lo;
-    logic [5:0] prev_hi;
-    logic [6:0] col_lo;
-    logic [6:0] col_hi;
-    logic signed [COORD_W:0] out_x1;  // first column after the tile's output
+    logic                    slot;
+    logic [5:0]              j;
+    logic [4:0]              k;
+    logic                    row_end;
+    logic                    tile_last;
+    afl_coord_t              tx;
+    afl_coord_t              ty;
+    logic [5:0]              row_lo;
+    logic [5:0]              row_hi;
+    logic [5:0]              prev_lo;
+    logic [5:0]              prev_hi;
+    logic [6:0]              col_lo;
+    logic [6:0]              col_hi;
+    logic signed [COORD_W:0] out_x1;     // first column after the tile's output
   } meta_t;
 
   walk_state_e state_q;
@@ -83,7 +83,7 @@ module afl_tnr_walk
       tile_index_q <= '0;
     end else begin
       case (state_q)
-        WALK_IDLE: if (tile_valid) state_q <= WALK_SETUP;
+        WALK_IDLE:  if (tile_valid) state_q <= WALK_SETUP;
         WALK_SETUP: state_q <= WALK_RUN;
         default: begin
           if (issue && tile_last) begin
@@ -159,7 +159,7 @@ module afl_tnr_walk
   end
 
   // Read stage
-  logic r_valid_q;
+  logic  r_valid_q;
   meta_t r_meta_q;
 
   always_ff @(posedge clk) begin
@@ -249,8 +249,8 @@ module afl_tnr_walk
 
   always_ff @(posedge clk) begin
     if (r_valid_q) begin
-      cur_left_q <= cur_new;
-      prev_left_q <= prev_new;
+      cur_left_q   <= cur_new;
+      prev_left_q  <= prev_new;
       alpha_left_q <= alpha_rd_data;
     end
   end
@@ -278,13 +278,13 @@ module afl_tnr_walk
       w_meta_q <= r_meta_q;
       for (int i = 0; i < 5; i++) begin
         for (int m = 0; m < 4; m++) begin
-          w_cur_q[i][m] <= cur_left[i][m];
+          w_cur_q[i][m]   <= cur_left[i][m];
           w_cur_q[i][m+4] <= cur_new[i][m];
         end
       end
       for (int i = 0; i < 3; i++) begin
         for (int m = 0; m < 4; m++) begin
-          w_prev_q[i][m] <= prev_left[i][32*m+:32];
+          w_prev_q[i][m]   <= prev_left[i][32*m+:32];
           w_prev_q[i][m+4] <= prev_new[i][32*m+:32];
         end
       end
@@ -293,7 +293,7 @@ module afl_tnr_walk
         int column;
         int word;
         column = 4 * int'(r_meta_q.k) - 2 + i;
-        word = (4 * int'(r_meta_q.k) + 1) >> 4;
+        word   = (4 * int'(r_meta_q.k) + 1) >> 4;
         if (column < 0) begin
           w_alpha_q[i] <= alpha_side[i];
         end else if (word > 3 || (column >> 4) != word) begin
@@ -355,8 +355,12 @@ module afl_tnr_walk
           int unsigned column;
           row = clamp_index(int'(w_meta_q.j) + i, int'(w_meta_q.row_lo), int'(w_meta_q.row_hi),
                             int'(w_meta_q.j));
-          column = clamp_index(4 * int'(w_meta_q.k) + m, int'(w_meta_q.col_lo),
-                               int'(w_meta_q.col_hi), 4 * int'(w_meta_q.k));
+          column = clamp_index(
+            4 * int'(w_meta_q.k) + m,
+            int'(w_meta_q.col_lo),
+            int'(w_meta_q.col_hi),
+            4 * int'(w_meta_q.k)
+          );
           hood.cur[i][m] <= w_cur_q[row][column];
         end
       end
@@ -366,8 +370,12 @@ module afl_tnr_walk
           int unsigned column;
           row = clamp_index(int'(w_meta_q.j) + i, int'(w_meta_q.prev_lo), int'(w_meta_q.prev_hi),
                             int'(w_meta_q.j));
-          column = clamp_index(4 * int'(w_meta_q.k) + m, int'(w_meta_q.col_lo),
-                               int'(w_meta_q.col_hi), 4 * int'(w_meta_q.k));
+          column = clamp_index(
+            4 * int'(w_meta_q.k) + m,
+            int'(w_meta_q.col_lo),
+            int'(w_meta_q.col_hi),
+            4 * int'(w_meta_q.k)
+          );
           hood.prev[i][m] <= unpack(w_prev_q[row][column], format, bit_pad);
         end
       end

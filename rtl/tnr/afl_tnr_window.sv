@@ -6,41 +6,41 @@ module afl_tnr_window
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic                           clk,
+    input  logic                                   clk,
     // Current frame, from the intake
-    input  logic                           cur_wr_en,
-    input  logic      [2:0]                cur_wr_bank,
-    input  logic      [7:0]                cur_wr_addr,
-    input  tnr_quad_t                      cur_wr_data,
+    input  logic                                   cur_wr_en,
+    input  logic      [           2:0]             cur_wr_bank,
+    input  logic      [           7:0]             cur_wr_addr,
+    input  tnr_quad_t                              cur_wr_data,
     // Apron, previous frame and previous alpha, from the fetch
-    input  logic                           apron_wr_en,
-    input  logic                           apron_wr_slot,
-    input  logic      [5:0]                apron_wr_row,
-    input  logic      [3:0]                apron_wr_word,
-    input  logic      [AXI_DW-1:0]         apron_wr_data,
+    input  logic                                   apron_wr_en,
+    input  logic                                   apron_wr_slot,
+    input  logic      [           5:0]             apron_wr_row,
+    input  logic      [           3:0]             apron_wr_word,
+    input  logic      [    AXI_DW-1:0]             apron_wr_data,
     // Word indexes are wider than the previous-frame and alpha rows need
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                           prev_wr_en,
-    input  logic                           prev_wr_slot,
-    input  logic      [5:0]                prev_wr_row,
-    input  logic      [3:0]                prev_wr_word,
-    input  logic      [AXI_DW-1:0]         prev_wr_data,
-    input  logic                           alpha_wr_en,
-    input  logic                           alpha_wr_slot,
-    input  logic      [5:0]                alpha_wr_row,
-    input  logic      [3:0]                alpha_wr_word,
-    input  logic      [AXI_DW-1:0]         alpha_wr_data,
+    input  logic                                   prev_wr_en,
+    input  logic                                   prev_wr_slot,
+    input  logic      [           5:0]             prev_wr_row,
+    input  logic      [           3:0]             prev_wr_word,
+    input  logic      [    AXI_DW-1:0]             prev_wr_data,
+    input  logic                                   alpha_wr_en,
+    input  logic                                   alpha_wr_slot,
+    input  logic      [           5:0]             alpha_wr_row,
+    input  logic      [           3:0]             alpha_wr_word,
+    input  logic      [    AXI_DW-1:0]             alpha_wr_data,
     /* verilator lint_on UNUSEDSIGNAL */
     // Walker reads
-    input  logic                           rd_en,
-    input  logic      [CUR_BANKS-1:0][7:0] cur_rd_addr,
-    input  logic      [4:0]                apron_rd_addr,
-    input  logic      [PREV_BANKS-1:0][7:0] prev_rd_addr,
-    input  logic      [8:0]                alpha_rd_addr,
-    output tnr_quad_t [CUR_BANKS-1:0]      cur_rd_data,
-    output tnr_quad_t [APRON_ROWS-1:0]     apron_rd_data,
+    input  logic                                   rd_en,
+    input  logic      [ CUR_BANKS-1:0][       7:0] cur_rd_addr,
+    input  logic      [           4:0]             apron_rd_addr,
+    input  logic      [PREV_BANKS-1:0][       7:0] prev_rd_addr,
+    input  logic      [           8:0]             alpha_rd_addr,
+    output tnr_quad_t [ CUR_BANKS-1:0]             cur_rd_data,
+    output tnr_quad_t [APRON_ROWS-1:0]             apron_rd_data,
     output logic      [PREV_BANKS-1:0][AXI_DW-1:0] prev_rd_data,
-    output logic      [AXI_DW-1:0]         alpha_rd_data
+    output logic      [    AXI_DW-1:0]             alpha_rd_data
 );
 
   // Current frame

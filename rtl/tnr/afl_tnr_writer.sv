@@ -8,20 +8,20 @@ module afl_tnr_writer
 #(
     parameter int unsigned FIFO_DEPTH = 32
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       result_valid,
-    input  tnr_result_t                result,
-    input  logic        [ADDR_W-1:0]   tnr_row_addr,
-    input  logic        [ADDR_W-1:0]   alpha_row_addr,
-    output logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              result_valid,
+    input  tnr_result_t                                       result,
+    input  logic                   [              ADDR_W-1:0] tnr_row_addr,
+    input  logic                   [              ADDR_W-1:0] alpha_row_addr,
+    output logic                   [$clog2(FIFO_DEPTH+1)-1:0] fifo_count,
     // Apron segments from the intake
-    input  logic                       apron_valid,
-    output logic                       apron_ready,
-    input  afl_wr_seg_t                apron_seg,
-    output logic                       idle,
-           afl_wr_client_if.client     tnr_wr,
-           afl_wr_client_if.client     alpha_wr
+    input  logic                                              apron_valid,
+    output logic                                              apron_ready,
+    input  afl_wr_seg_t                                       apron_seg,
+    output logic                                              idle,
+           afl_wr_client_if.client                            tnr_wr,
+           afl_wr_client_if.client                            alpha_wr
 );
 
   typedef struct packed {
@@ -32,14 +32,14 @@ module afl_tnr_writer
 
   // The walker's credit keeps the FIFO from filling, so in_ready is only checked
   /* verilator lint_off UNUSEDSIGNAL */
-  logic in_ready;
+  logic   in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   entry_t in_entry;
-  logic out_valid;
+  logic   out_valid;
   entry_t out_entry;
-  logic pop;
-  logic tnr_in_ready;
-  logic alpha_in_ready;
+  logic   pop;
+  logic   tnr_in_ready;
+  logic   alpha_in_ready;
 
   afl_fifo #(
       .WIDTH($bits(entry_t)),
