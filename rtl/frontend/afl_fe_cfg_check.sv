@@ -42,8 +42,9 @@ module afl_fe_cfg_check
   // Format decodes are wider than the checks need.
   /* verilator lint_off UNUSEDSIGNAL */
   afl_fe_format_t out_fmt_q;
-  afl_fe_format_t tnr_fmt_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic tnr_fmt_ok_q;
+  logic tnr_align_q;
   logic [COORD_W:0] out_w1_q;
   logic [COORD_W:0] out_h1_q;
   logic tnr_on_q;
@@ -71,11 +72,13 @@ module afl_fe_cfg_check
   // Decode
   always_ff @(posedge clk) begin
     out_fmt_q <= format_info(desc.out.fmt.pixel_format);
-    tnr_fmt_q <= format_info(desc.tnr.out.pixel_format);
+    tnr_fmt_ok_q <= afl_tnr_pkg::tnr_format_ok(desc.tnr.out.pixel_format);
     out_w1_q <= (COORD_W + 1)'(desc.out.img_width) + 1'b1;
     out_h1_q <= (COORD_W + 1)'(desc.out.img_height) + 1'b1;
     tnr_on_q <= HAS_TNR && desc.tnr.ctrl.enable;
-    tnr_feature_q <= !HAS_TNR && desc.tnr.ctrl.enable;
+    tnr_feature_q <= desc.tnr.ctrl.enable && (!HAS_TNR || desc.tnr.out.round_mode == ROUND_SR ||
+        desc.tnr.ctrl.alpha_smooth || desc.tnr.ctrl.fast_recover || desc.tnr.ctrl.legacy ||
+        desc.tnr.ctrl.power_save_8b);
     job_enum_q <= desc.out.ctrl.fp16_mode == FP16_RESERVED || alpha_fill_reserved(
         desc.out.alpha.fill_mode
     ) || outhub_reserved(
@@ -124,12 +127,25 @@ module afl_fe_cfg_check
     clear_bad_q <= clear_order_q & clear_used;
   end
 
+  // TNR surfaces: 32-byte aligned, pitches that hold a row
+  always_ff @(posedge clk) begin
+    logic [33:0] width;
+    width = 34'(out_w1_q);
+    tnr_align_q <= desc.tnr.plane_addr[0][4:0] != '0 || desc.tnr.plane_pitch[0][4:0] != '0 ||
+        desc.tnr.prev_addr[0][4:0] != '0 || desc.tnr.prev_pitch[0][4:0] != '0 ||
+        desc.tnr.alpha_addr[4:0] != '0 || desc.tnr.prev_alpha_addr[4:0] != '0 ||
+        desc.tnr.alpha_pitch[4:0] != '0 || desc.tnr.apron_addr[4:0] != '0 ||
+        desc.tnr.apron_pitch[4:0] != '0 || 34'(desc.tnr.plane_pitch[0]) < width << 2 ||
+        34'(desc.tnr.prev_pitch[0]) < width << 2 || 34'(desc.tnr.alpha_pitch) < width << 1 ||
+        34'(desc.tnr.apron_pitch) < width << 3;
+  end
+
   // Job error vector
   always_ff @(posedge clk) begin
     err_vec_t err;
     err = '0;
     err[bit_of(ERR_RESERVED_ENUM)] = job_enum_q;
-    err[bit_of(ERR_FORMAT)] = !out_fmt_q.valid || (tnr_on_q && !tnr_fmt_q.valid);
+    err[bit_of(ERR_FORMAT)] = !out_fmt_q.valid || (tnr_on_q && !tnr_fmt_ok_q);
     err[bit_of(ERR_TARGET_RECT)] = target_order_q || target_outside_q;
     err[bit_of(ERR_SUBFRAME_RECT)] = sub_order_q || sub_outside_q;
     err[bit_of(ERR_ODD_CORNER)] = job_odd_q;
@@ -146,6 +162,9 @@ module afl_fe_cfg_check
            33'(desc.out.plane_pitch[p]) < out_row_bytes_q[p])) begin
         err[bit_of(ERR_ALIGNMENT)] = 1'b1;
       end
+    end
+    if (tnr_on_q && tnr_align_q) begin
+      err[bit_of(ERR_ALIGNMENT)] = 1'b1;
     end
     job_err_q <= err;
   end
