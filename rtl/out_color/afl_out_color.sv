@@ -330,11 +330,12 @@ module afl_out_color
       .item      (item)
   );
 
-  // Segments
+  // Segments. The emitter sees no item while the TNR tap holds the stages,
+  // because it would take the item again in the next cycle.
   afl_out_emit u_emit (
       .clk         (clk),
       .rst_n       (rst_n),
-      .item_valid  (valid_q[LastStage]),
+      .item_valid  (valid_q[LastStage] && (!tap_push || tap_ready_in)),
       .item        (item),
       .item_take   (item_take),
       .seg_valid   (seg_valid),
