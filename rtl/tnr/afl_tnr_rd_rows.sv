@@ -88,15 +88,39 @@ module afl_tnr_rd_rows
     end
   end
 
-  assign issue = busy_q && any_free && rd.req_ready;
+  // The request is registered and held until taken
+  logic req_valid_q;
+  logic [ADDR_W-1:0] req_addr_q;
+  logic [7:0] req_len_q;
+  logic [RD_TAG_W-1:0] req_tag_q;
+
+  assign issue = busy_q && any_free && (!req_valid_q || rd.req_ready);
   assign row_done = word_q + burst_words == words_q;
 
-  assign rd.req_valid = busy_q && any_free;
-  assign rd.req_addr = burst_addr;
-  assign rd.req_len = 8'(burst_words - 5'd1);
-  assign rd.req_tag = free_tag;
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      req_valid_q <= 1'b0;
+    end else if (issue) begin
+      req_valid_q <= 1'b1;
+    end else if (rd.req_ready) begin
+      req_valid_q <= 1'b0;
+    end
+  end
 
-  assign start_ready = !busy_q;
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      req_addr_q <= burst_addr;
+      req_len_q  <= 8'(burst_words - 5'd1);
+      req_tag_q  <= free_tag;
+    end
+  end
+
+  assign rd.req_valid = req_valid_q;
+  assign rd.req_addr  = req_addr_q;
+  assign rd.req_len   = req_len_q;
+  assign rd.req_tag   = req_tag_q;
+
+  assign start_ready  = !busy_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -173,7 +197,7 @@ module afl_tnr_rd_rows
   for (genvar s = 0; s < 2; s++) begin : g_done
     assign slot_done[s] = !(busy_q && slot_q == 1'(s)) && outstanding_q[s] == '0;
   end
-  assign idle = !busy_q && used_q == '0;
+  assign idle = !busy_q && !req_valid_q && used_q == '0;
 
   // Window write, registered
   always_ff @(posedge clk) begin

@@ -106,15 +106,24 @@ module afl_tnr_writer
   );
 
   // TNR client: TNR frame and apron take turns
+  // A choice holds while its segment waits, so the offer stays stable
   logic apron_turn_q;
+  logic held_q;
+  logic held_apron_q;
   logic pick_apron;
-  assign pick_apron = apron_valid && (!tnr_seg_valid || apron_turn_q);
+  assign pick_apron = held_q ? held_apron_q : apron_valid && (!tnr_seg_valid || apron_turn_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       apron_turn_q <= 1'b0;
-    end else if (tnr_wr.seg_valid && tnr_wr.seg_ready) begin
-      apron_turn_q <= !pick_apron;
+      held_q <= 1'b0;
+      held_apron_q <= 1'b0;
+    end else begin
+      if (tnr_wr.seg_valid && tnr_wr.seg_ready) begin
+        apron_turn_q <= !pick_apron;
+      end
+      held_q <= tnr_wr.seg_valid && !tnr_wr.seg_ready;
+      held_apron_q <= pick_apron;
     end
   end
 

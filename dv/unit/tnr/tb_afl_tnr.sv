@@ -54,12 +54,18 @@ module tb_afl_tnr;
   int frame;
   int read_ready_rate;
   int seg_ready_rate;
+  int read_latency;
+  int read_latency_spread;
+  int tap_gap_rate;
+  int beat_stall_rate;
   afl_desc_t desc;
   int cur[3][][];  // current input codes [channel][y][x]
   logic [15:0] cur_fp16[3][][];
   int apron_fence_sent;
   int apron_fence_done;
   longint unsigned fence_due[$];
+  longint unsigned frame_start;
+  longint unsigned frame_cycles;
 
   task automatic fail(input string text);
     errors++;
@@ -338,9 +344,9 @@ module tb_afl_tnr;
         if (rd_if[c].req_valid && rd_if[c].req_ready) begin
           automatic burst_t b;
           b.addr = rd_if[c].req_addr;
-          b.len  = int'(rd_if[c].req_len) + 1;
-          b.tag  = rd_if[c].req_tag;
-          b.due  = cycle + 20 + longint'($urandom_range(0, 60));
+          b.len = int'(rd_if[c].req_len) + 1;
+          b.tag = rd_if[c].req_tag;
+          b.due = cycle + longint'(read_latency) + longint'($urandom_range(0, read_latency_spread));
           if (b.addr[4:0] != '0) fail($sformatf("client %0d: unaligned read %h", c, b.addr));
           if (b.addr[11:0] + 12'(32 * b.len - 1) < b.addr[11:0]) fail("read crosses 4 KB");
           pending[c].push_back(b);
@@ -348,7 +354,9 @@ module tb_afl_tnr;
         end
         rd_if[c].req_ready  <= $urandom_range(0, 99) < read_ready_rate;
         rd_if[c].resp_valid <= 1'b0;
-        if (pending[c].size() > 0 && pending[c][0].due <= cycle && $urandom_range(0, 3) != 0) begin
+        if (pending[c].size() > 0 && pending[c][0].due <= cycle && $urandom_range(
+                0, 99
+            ) >= beat_stall_rate) begin
           automatic logic [AXI_DW-1:0] data;
           automatic logic [ADDR_W-1:0] a;
           a = pending[c][0].addr + ADDR_W'(32 * beat_index[c]);
@@ -465,7 +473,7 @@ module tb_afl_tnr;
             tap.data  <= item;
             @(posedge clk);
             while (!tap.ready) @(posedge clk);
-            if ($urandom_range(0, 99) < 10) begin
+            if ($urandom_range(0, 99) < tap_gap_rate) begin
               tap.valid <= 1'b0;
               repeat ($urandom_range(1, 3)) @(posedge clk);
             end
@@ -670,10 +678,12 @@ module tb_afl_tnr;
       cfg.job_active <= 1'b1;
       @(posedge clk);
       cfg.job_start <= 1'b0;
+      frame_start = cycle;
       send_frame();
       // Wait for the unit to empty
       repeat (50) @(posedge clk);
       while (!status.tnr_idle) @(posedge clk);
+      frame_cycles = cycle - frame_start;
       repeat (5) @(posedge clk);
       if (!status.tnr_idle) fail("idle dropped after the frame");
       cfg.job_active <= 1'b0;
@@ -702,6 +712,23 @@ module tb_afl_tnr;
     repeat (5) @(posedge clk);
 
     if (!$value$plusargs("configs=%d", configs)) configs = 4;
+
+    // Rate at 512x256: taps at full rate, 200 cycles of read latency
+    read_ready_rate = 100;
+    seg_ready_rate = 100;
+    read_latency = 200;
+    read_latency_spread = 0;
+    tap_gap_rate = 0;
+    beat_stall_rate = 25;
+    run_config(512, 256, 1);
+    $display("PERF tnr_unit_pixels_per_clock %0.3f", real'(512 * 256) / real'(frame_cycles));
+
+    // Random timing for the rest
+    read_ready_rate = 80;
+    seg_ready_rate = 80;
+    read_latency = 20;
+    read_latency_spread = 60;
+    tap_gap_rate = 10;
     run_config(150, 70, 3);
     run_config(64, 96, 2);
     run_config(37, 40, 2);
