@@ -17,6 +17,7 @@ package afl_tests_pkg;
   `include "afl_error_tests.svh"
   `include "afl_reset_tests.svh"
   `include "afl_review_tests.svh"
+  `include "afl_tnr_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -24,6 +25,12 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_env_selftest_test)
 `else
     `AFL_ADD_TEST(afl_model_selftest)
+    `AFL_ADD_TEST(afl_tnr_copy_test)
+    `AFL_ADD_TEST(afl_tnr_transpose_test)
+    `AFL_ADD_TEST(afl_tnr_perf_test)
+    `AFL_ADD_TEST(afl_tnr_abort_errors_test)
+    `AFL_ADD_TEST(afl_tnr_reset_test)
+    `AFL_ADD_TEST(afl_tnr_config_test)
     `AFL_ADD_TEST(afl_blit_1layer_test)
     `AFL_ADD_TEST(afl_blit_layers_test)
     `AFL_ADD_TEST(afl_blit_subframe_test)
