@@ -217,9 +217,111 @@ and pulses ``tile_drained`` once per tile.
 TNR
 ---
 
-``afl_tnr`` has its final ports: the tap from the output hub, three read
-clients and the TNR and alpha write clients. Disabled, it accepts the tap and
-moves no data. Its processing is not built yet.
+TNR runs beside the formatter on the output hub's tap and works tile by
+tile, two pixels behind the composition. We keep two window slots. A tile is
+opened into a slot as soon as the walk of the tile two before it has
+finished, which starts its reads and lets the intake write its tapped quads.
+The walker takes a tile once it is complete and its reads are in, and feeds
+one output quad per clock to a fixed-latency arithmetic pipeline. Nothing in
+that pipeline stalls: the walker issues only when the result FIFO has room
+for everything in flight.
+
+=================== ============================================================
+module              job
+=================== ============================================================
+``afl_tnr``         tile opening, slot table, fence count, idle status
+``afl_tnr_fetch``   row ranges and first addresses of a tile, apron gate
+``afl_tnr_rd_rows`` one read client: bursts of up to eight words that never
+                    cross 4 KB, 16 tags, per-tag word counters
+``afl_tnr_intake``  FP16 to 16-bit codes, window writes, apron segments
+``afl_tnr_window``  the window RAMs
+``afl_tnr_walk``    output walk, side buffers, clamping to the image, unpack
+``afl_tnr_core``    per lane: ``afl_tnr_alpha``, three ``afl_tnr_bilateral``
+                    and three ``afl_tnr_blend``; TNR pixel format, row addresses
+``afl_tnr_writer``  result FIFO, two ``afl_tnr_pack`` word packers, TNR client
+                    shared with the apron writes
+=================== ============================================================
+
+Windows
+~~~~~~~
+
+The current-frame window of a tile is 36 rows of 17 quads: four apron rows
+above the tile's 32 rows, and one quad left of its 16. The tile's own rows
+sit in five RAM banks by window row mod 5, so the five rows of a 5x5 window
+are read in one cycle, and the apron rows sit in four banks of their own
+because their writes come from the read DMA while the intake writes the
+others. The previous frame is kept as raw 32-bit pixels in three banks by
+row mod 3, and the previous alpha in one bank, one word per 16 pixels.
+
+The left quad of a window is the previous tile's last quad. The walker
+captures it from its own reads into side buffers (current, previous and
+alpha) when it reads the last quad of each row, so no second write port is
+needed. Row j of the side buffer is overwritten only once the walk has
+passed row j, which is the last time the current tile reads it.
+
+Each output quad needs window quads k and k + 1. The walker reads quad k + 1
+of every row bank per clock and keeps quad k from the clock before; at the
+start of a row quad k comes from the side buffer. Rows and columns outside
+the image are then replaced by the nearest inside one within the eight
+columns held, which gives the edge replication of the specification without
+more reads. A tile at the right edge walks 17 quads per row and one at the
+bottom two more rows.
+
+Arithmetic
+~~~~~~~~~~
+
+The alpha unit takes 10 stages (differences, channel weights, the sum of
+nine, the multiplier, the LUT segment, interpolation, clamp and cap, IIR,
+beta slope, beta select). The bilateral filter takes 11: range index, tap
+weights, 25 products, two adder levels, normalization, seed lookup, the
+Newton error term, the Newton product, the quotient halves and the final
+round. The normalization is the specification's table and Newton step, so
+the result is bit-exact without a divider; the quotient multiply
+(30 x 25 bits) is split into two halves summed in the last stage. The blend
+takes four stages, and the n-bit code uses floor(x / 65535) =
+(x + (x >> 16) + 1) >> 16 for x below 2^26. With the format stage the core
+is 16 stages deep.
+
+Writes and the apron
+~~~~~~~~~~~~~~~~~~~~
+
+A TNR quad lands at any byte offset and may straddle two words, so each
+packer keeps one open word, sends it when the next quad passes its end and
+flushes it at the end of the row. A straddle at the end of a row finishes
+two words at once, which a two-in, one-out segment queue absorbs. At four
+bytes per pixel a row of a tile is about nine segments, which leaves room on
+the TNR client for the 64 apron segments of a tile; the two take turns.
+
+The intake writes the bottom four input rows of every tile that has a tile
+below to the apron band, one word per quad, and marks the tile's last apron
+segment as a fence. Fences complete in order on the TNR client, also when
+an abort or error drops the writes, so the fetch of tile T waits for
+T - C + 1 completed fences, C being the tiles per row. Because band q mod 2
+is reused two tile rows later, the intake also holds a tile's apron writes
+until the walk of the previous tile has begun, which means every earlier
+apron read has returned. This only matters for images one tile wide.
+
+Abort, errors and idle
+~~~~~~~~~~~~~~~~~~~~~~
+
+TNR does not look at ``stop``. Started tiles still reach it, it processes
+them, and the write DMA drops what it cannot issue. A tile opened ahead of
+the last one delivered fetches and is then left in its slot. TNR reports
+idle when every received tile has been walked, the pipeline and writer are
+empty and no read is outstanding, and ``job_start`` clears its counters.
+
+Rate
+~~~~
+
+The unit testbench measures 3.35 pixels per clock on a 512x256 frame with
+taps at full rate and 200 cycles of read latency. The previous-frame reads
+of a tile (35 bursts of 256 bytes, 16 tags) take about three latencies,
+more than one tile's walk, so the walker waits about 100 cycles per tile; a
+third slot for the previous frame and alpha would hide this. At the top
+level (``tnr_perf``) a 512x256 ARGB8 copy with TNR reaches 1.81 pixels per
+clock: a pixel then reads 11 bytes (source, previous frame, previous alpha,
+apron), and the read bus gives 24 bytes per clock with read data withheld a
+quarter of the time.
 
 Write DMA
 ---------
@@ -252,7 +354,18 @@ cache latency FIFO              256 x 493, 1R1W                  126 K
 resampler strip buffer          12 rows x 17 x 256, 1R1W         52 K
 tile accumulators               2 x 4 lanes x 512 x 80, 1R1W     320 K
 read DMA half-word store        128 x 129, 1R1W (small build)    16 K
+TNR current window              5 banks x 256 x 192, 1R1W        240 K
+TNR apron rows                  4 banks x 32 x 192, 1R1W         24 K
+TNR previous frame              3 banks x 256 x 256, 1R1W        192 K
+TNR previous alpha              512 x 256, 1R1W                  128 K
+TNR result FIFO                 32 x 310, 1R1W                   10 K
 =============================== ================================ ==========
+
+The TNR RAMs come to about 590 K against the plan's 150 K. Every window is
+kept for two tiles, so that the drain fills one while the walker reads the
+other and the reads of the next tile have a whole tile time to return, and
+the previous frame is read for all 35 rows of a tile instead of being kept
+across tile rows.
 
 The latency FIFO entry is wider than planned (the plan assumed about 50 K)
 because it carries the bank addresses and line slots next to the record. The

@@ -62,12 +62,12 @@ First review
      - TNR with output flip or transpose receives the drain in output order, so its kept columns come from the wrong side.
      - high
      - TNR requires output flip and transpose off (configuration error TNR_CONFIG); rotation of a TNR job uses the slot's flip and transpose.
-     - ``dv/unit/frontend`` configuration checks; TNR test with input transpose not written yet.
+     - ``tnr_config`` (each output flip, output transpose, sub-frame and a smaller target give TNR_CONFIG); ``tnr_transpose`` (slot transpose with each flip combination on a TNR job); ``dv/unit/frontend`` configuration checks.
    * - 9
      - An apron write still unissued at abort is dropped and the tile below waits forever for its B response.
      - high
      - A dropped write releases its waiters as if its B had come (fence completion); a job completes only when the pipeline and TNR are empty and every response has returned.
-     - ``dv/unit/wr_dma`` drop mode with fences; abort test with TNR on not written yet.
+     - ``tnr_abort_errors`` (aborts early and in the middle of a tile row while apron writes are in flight, then errors on each TNR read and write client, each followed by a good TNR job); ``tnr_reset``; ``dv/unit/wr_dma`` drop mode with fences.
    * - 10
      - A 32Bx8 or 256Bx1 line at the bottom of an NV12 or P010 plane reads kilobytes past the buffer.
      - high

@@ -1351,3 +1351,8 @@ overlapping ARGB8 layers at 1:1 on a 512x256 frame, with 200 cycles of read
 latency and read data withheld a quarter of the time, the target is at least
 3.5 pixel-layers per clock. The same target holds for four overlapping 8-bit
 4:2:0 layers at 1:1 or upscale.
+
+With TNR on, the unit takes one output quad per clock. Each pixel then also
+reads about 7 bytes (previous frame, previous alpha and apron) and writes 7,
+so a TNR job is usually bound by the read bus rather than by TNR. The
+``tnr_perf`` test reports the rate of a 512x256 ARGB8 copy with TNR.
