@@ -218,11 +218,12 @@ TNR
 ---
 
 TNR runs beside the formatter on the output hub's tap and works tile by
-tile, two pixels behind the composition. We keep two window slots. A tile is
-opened into a slot as soon as the walk of the tile two before it has
-finished, which starts its reads and lets the intake write its tapped quads.
-The walker takes a tile once it is complete and its reads are in, and feeds
-one output quad per clock to a fixed-latency arithmetic pipeline. Nothing in
+tile, two pixels behind the composition. A tile is opened into one of three
+fetch slots as soon as the walk of the tile three before it has finished,
+which starts its reads. The intake writes its tapped quads into one of two
+current-frame slots once the walk two tiles before it has finished. The
+walker takes a tile once it is complete and its reads are in, and feeds one
+output quad per clock to a fixed-latency arithmetic pipeline. Nothing in
 that pipeline stalls: the walker issues only when the result FIFO has room
 for everything in flight.
 
@@ -313,11 +314,15 @@ empty and no read is outstanding, and ``job_start`` clears its counters.
 Rate
 ~~~~
 
-The unit testbench measures 3.35 pixels per clock on a 512x256 frame with
+The unit testbench measures 3.61 pixels per clock on a 512x256 frame with
 taps at full rate and 200 cycles of read latency. The previous-frame reads
 of a tile (35 bursts of 256 bytes, 16 tags) take about three latencies,
-more than one tile's walk, so the walker waits about 100 cycles per tile; a
-third slot for the previous frame and alpha would hide this. At the top
+which is why they start three tiles ahead; with two fetch slots the rate was
+3.35. What remains is the coupling of intake and walk through the two
+current-frame slots: the intake of a tile waits for the walk two tiles
+back, so every cycle the walk spends beyond 512 per tile (setup, the 17th
+quad of the right-edge tiles, the two extra rows at the bottom) stalls the
+tap. At the top
 level (``tnr_perf``) a 512x256 ARGB8 copy with TNR reaches 1.81 pixels per
 clock: a pixel then reads 11 bytes (source, previous frame, previous alpha,
 apron), and the read bus gives 24 bytes per clock with read data withheld a
@@ -355,17 +360,17 @@ resampler strip buffer          12 rows x 17 x 256, 1R1W         52 K
 tile accumulators               2 x 4 lanes x 512 x 80, 1R1W     320 K
 read DMA half-word store        128 x 129, 1R1W (small build)    16 K
 TNR current window              5 banks x 256 x 192, 1R1W        240 K
-TNR apron rows                  4 banks x 32 x 192, 1R1W         24 K
-TNR previous frame              3 banks x 256 x 256, 1R1W        192 K
-TNR previous alpha              512 x 256, 1R1W                  128 K
+TNR apron rows                  4 banks x 48 x 192, 1R1W         36 K
+TNR previous frame              3 banks x 288 x 256, 1R1W        216 K
+TNR previous alpha              408 x 256, 1R1W                  102 K
 TNR result FIFO                 32 x 310, 1R1W                   10 K
 =============================== ================================ ==========
 
-The TNR RAMs come to about 590 K against the plan's 150 K. Every window is
-kept for two tiles, so that the drain fills one while the walker reads the
-other and the reads of the next tile have a whole tile time to return, and
-the previous frame is read for all 35 rows of a tile instead of being kept
-across tile rows.
+The TNR RAMs come to about 600 K against the plan's 150 K. The current
+window is kept for two tiles and the fetched surfaces for three, so that
+the drain fills one slot while the walker reads another and the reads have
+two tile times to return, and the previous frame is read for all 35 rows of
+a tile instead of being kept across tile rows.
 
 The latency FIFO entry is wider than planned (the plan assumed about 50 K)
 because it carries the bank addresses and line slots next to the record. The

@@ -1,7 +1,8 @@
 // Temporal noise reduction. We open the tiles of the image in raster order
-// into two window slots, two tiles ahead of the walker at most: opening a
-// tile starts its previous-frame, alpha and apron reads, and the intake
-// writes the tapped quads of that tile into the slot. The walker takes a
+// into three fetch slots, up to three tiles ahead of the walker: opening a
+// tile starts its previous-frame, alpha and apron reads. The intake writes
+// the tapped quads of a tile into one of two current-frame slots once the
+// walk two tiles before it has finished. The walker takes a
 // tile once it is complete and its reads have returned, and feeds one
 // output quad per clock through the arithmetic to the writer.
 module afl_tnr
@@ -73,14 +74,17 @@ module afl_tnr
   afl_coord_t open_x_q;
   afl_coord_t open_y_q;
   tnr_tile_t open_tile;
-  tnr_tile_t slot_tile_q[SLOTS];
+  tnr_tile_t slot_tile_q[FETCH_SLOTS];
+  fetch_slot_t open_slot_q;
+  fetch_slot_t walk_slot_q;
+  logic [31:0] intake_limit;
   logic open_valid;
   logic open_ready;
   logic open_take;
   logic [31:0] walk_started;
   logic [31:0] walk_done;
   logic [31:0] received_count;
-  logic [1:0] slot_ready;
+  logic [FETCH_SLOTS-1:0] slot_ready;
   logic fetch_idle;
 
   assign open_tile = '{
@@ -90,16 +94,18 @@ module afl_tnr
           last_row: (COORD_W + 1)'(open_y_q) + (COORD_W + 1)'(TILE_H) >= (COORD_W + 1)'(height)
       };
   assign open_valid = enable && cfg.job_active && !clear && open_y_q < height
-      && open_count_q < walk_done + 32'd2;
+      && open_count_q < walk_done + 32'(FETCH_SLOTS);
   assign open_take = open_valid && open_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       open_count_q <= '0;
+      open_slot_q <= '0;
       open_x_q <= '0;
       open_y_q <= '0;
     end else if (open_take) begin
       open_count_q <= open_count_q + 32'd1;
+      open_slot_q  <= open_slot_q == fetch_slot_t'(FETCH_SLOTS - 1) ? '0 : open_slot_q + 1'b1;
       if (open_tile.last_col) begin
         open_x_q <= '0;
         open_y_q <= open_y_q + afl_coord_t'(TILE_H);
@@ -111,7 +117,7 @@ module afl_tnr
 
   always_ff @(posedge clk) begin
     if (open_take) begin
-      slot_tile_q[open_count_q[0]] <= open_tile;
+      slot_tile_q[open_slot_q] <= open_tile;
     end
   end
 
@@ -127,17 +133,17 @@ module afl_tnr
 
   // Reads
   logic prev_wr_en;
-  logic prev_wr_slot;
+  fetch_slot_t prev_wr_slot;
   logic [5:0] prev_wr_row;
   logic [3:0] prev_wr_word;
   logic [AXI_DW-1:0] prev_wr_data;
   logic alpha_wr_en;
-  logic alpha_wr_slot;
+  fetch_slot_t alpha_wr_slot;
   logic [5:0] alpha_wr_row;
   logic [3:0] alpha_wr_word;
   logic [AXI_DW-1:0] alpha_wr_data;
   logic apron_wr_en;
-  logic apron_wr_slot;
+  fetch_slot_t apron_wr_slot;
   logic [5:0] apron_wr_row;
   logic [3:0] apron_wr_word;
   logic [AXI_DW-1:0] apron_wr_data;
@@ -152,7 +158,7 @@ module afl_tnr
       .tnr_cfg      (tnr_cfg),
       .open_valid   (open_valid),
       .open_ready   (open_ready),
-      .open_slot    (open_count_q[0]),
+      .open_slot    (open_slot_q),
       .open_tile    (open_tile),
       .open_index   (open_count_q),
       .fence_count  (fence_count_q),
@@ -198,7 +204,7 @@ module afl_tnr
       .tap_valid     (tap_valid),
       .tap_ready     (tap_ready),
       .tap_data      (tap_data),
-      .open_count    (open_count_q),
+      .open_count    (intake_limit),
       .walk_started  (walk_started),
       .received_count(received_count),
       .busy          (intake_busy),
@@ -214,9 +220,9 @@ module afl_tnr
   // Window
   logic rd_en;
   logic [CUR_BANKS-1:0][7:0] cur_rd_addr;
-  logic [4:0] apron_rd_addr;
-  logic [PREV_BANKS-1:0][7:0] prev_rd_addr;
-  logic [8:0] alpha_rd_addr;
+  apron_addr_t apron_rd_addr;
+  prev_addr_t [PREV_BANKS-1:0] prev_rd_addr;
+  alpha_addr_t alpha_rd_addr;
   tnr_quad_t [CUR_BANKS-1:0] cur_rd_data;
   tnr_quad_t [APRON_ROWS-1:0] apron_rd_data;
   logic [PREV_BANKS-1:0][AXI_DW-1:0] prev_rd_data;
@@ -258,13 +264,23 @@ module afl_tnr
   logic tile_valid;
   logic room;
   logic walk_busy;
+  logic walk_step;
   logic hood_valid;
   tnr_hood_t hood;
   logic [FifoCountW-1:0] fifo_count;
   logic [FifoCountW:0] in_flight_q;
   logic result_valid;
 
-  assign tile_valid = received_count > walk_done && slot_ready[walk_done[0]];
+  assign tile_valid = received_count > walk_done && slot_ready[walk_slot_q];
+  assign intake_limit = open_count_q < walk_done + 32'(SLOTS) ? open_count_q : walk_done + 32'(SLOTS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      walk_slot_q <= '0;
+    end else if (walk_step) begin
+      walk_slot_q <= walk_slot_q == fetch_slot_t'(FETCH_SLOTS - 1) ? '0 : walk_slot_q + 1'b1;
+    end
+  end
   assign room = 32'(in_flight_q) + 32'(fifo_count) < FifoDepth;
 
   always_ff @(posedge clk) begin
@@ -284,10 +300,12 @@ module afl_tnr
       .bit_pad      (tnr_cfg.out.bit_pad_mode),
       .format       (tnr_cfg.out.pixel_format),
       .tile_valid   (tile_valid),
-      .tile         (slot_tile_q[walk_done[0]]),
+      .tile         (slot_tile_q[walk_slot_q]),
+      .fetch_slot   (walk_slot_q),
       .room         (room),
       .started_count(walk_started),
       .done_count   (walk_done),
+      .tile_done    (walk_step),
       .busy         (walk_busy),
       .rd_en        (rd_en),
       .cur_rd_addr  (cur_rd_addr),

@@ -43,11 +43,12 @@ module afl_tnr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(fifo_count) + 32'(in_flight) <= FifoDepth);
 
-  // Tile order: opened, then received, then walked, two slots at most
+  // Tile order: opened, then received, then walked; three fetch slots and
+  // two current-frame slots
   a_tile_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_done <= received_count && received_count <= open_count
-      && open_count <= walk_done + 32'd2);
+      && open_count <= walk_done + 32'd3 && received_count <= walk_done + 32'd2);
 
   // Every result has been counted in flight
   a_result_counted :

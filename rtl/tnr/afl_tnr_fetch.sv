@@ -1,6 +1,6 @@
 // TNR reads for one tile at a time: the previous frame, the previous alpha
 // and, below the first tile row, the apron band written by the tile above.
-// A tile is opened into a free window slot; its row ranges and first
+// A tile is opened into a free fetch slot; its row ranges and first
 // addresses are worked out over a few cycles, the previous-frame and alpha
 // reads start at once, and the apron reads start only when the TNR client
 // has completed the fence of the tile above. A slot is ready once all three
@@ -9,46 +9,46 @@ module afl_tnr_fetch
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                clear,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     clear,
     // Job settings
-    input  afl_coord_t                          width,          // W
-    input  afl_coord_t                          height,         // H
-    input  afl_coord_t                          tile_cols,      // tiles per row
+    input  afl_coord_t                               width,          // W
+    input  afl_coord_t                               height,         // H
+    input  afl_coord_t                               tile_cols,      // tiles per row
     // Only the surface fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  afl_tnr_cfg_t                        tnr_cfg,
+    input  afl_tnr_cfg_t                             tnr_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // Tile to open
-    input  logic                                open_valid,
-    output logic                                open_ready,
-    input  logic                                open_slot,
-    input  tnr_tile_t                           open_tile,
-    input  logic                   [      31:0] open_index,
-    input  logic                   [      31:0] fence_count,
-    output logic                   [       1:0] slot_ready,
-    output logic                                idle,
+    input  logic                                     open_valid,
+    output logic                                     open_ready,
+    input  fetch_slot_t                              open_slot,
+    input  tnr_tile_t                                open_tile,
+    input  logic                   [           31:0] open_index,
+    input  logic                   [           31:0] fence_count,
+    output logic                   [FETCH_SLOTS-1:0] slot_ready,
+    output logic                                     idle,
     // Read clients
-           afl_rd_client_if.client              prev_rd,
-           afl_rd_client_if.client              alpha_rd,
-           afl_rd_client_if.client              apron_rd,
+           afl_rd_client_if.client                   prev_rd,
+           afl_rd_client_if.client                   alpha_rd,
+           afl_rd_client_if.client                   apron_rd,
     // Window writes
-    output logic                                prev_wr_en,
-    output logic                                prev_wr_slot,
-    output logic                   [       5:0] prev_wr_row,
-    output logic                   [       3:0] prev_wr_word,
-    output logic                   [AXI_DW-1:0] prev_wr_data,
-    output logic                                alpha_wr_en,
-    output logic                                alpha_wr_slot,
-    output logic                   [       5:0] alpha_wr_row,
-    output logic                   [       3:0] alpha_wr_word,
-    output logic                   [AXI_DW-1:0] alpha_wr_data,
-    output logic                                apron_wr_en,
-    output logic                                apron_wr_slot,
-    output logic                   [       5:0] apron_wr_row,
-    output logic                   [       3:0] apron_wr_word,
-    output logic                   [AXI_DW-1:0] apron_wr_data
+    output logic                                     prev_wr_en,
+    output fetch_slot_t                              prev_wr_slot,
+    output logic                   [            5:0] prev_wr_row,
+    output logic                   [            3:0] prev_wr_word,
+    output logic                   [     AXI_DW-1:0] prev_wr_data,
+    output logic                                     alpha_wr_en,
+    output fetch_slot_t                              alpha_wr_slot,
+    output logic                   [            5:0] alpha_wr_row,
+    output logic                   [            3:0] alpha_wr_word,
+    output logic                   [     AXI_DW-1:0] alpha_wr_data,
+    output logic                                     apron_wr_en,
+    output fetch_slot_t                              apron_wr_slot,
+    output logic                   [            5:0] apron_wr_row,
+    output logic                   [            3:0] apron_wr_word,
+    output logic                   [     AXI_DW-1:0] apron_wr_data
 );
 
   typedef enum logic [2:0] {
@@ -60,7 +60,7 @@ module afl_tnr_fetch
   } fetch_state_e;
 
   fetch_state_e state_q;
-  logic slot_q;
+  fetch_slot_t slot_q;
   // The width is taken at opening
   /* verilator lint_off UNUSEDSIGNAL */
   tnr_tile_t tile_q;
@@ -87,20 +87,20 @@ module afl_tnr_fetch
   logic [ADDR_W-1:0] apron_addr_q;
 
   // Launch flags per slot
-  logic [1:0] prev_launched_q;
-  logic [1:0] alpha_launched_q;
-  logic [1:0] apron_launched_q;
+  logic [FETCH_SLOTS-1:0] prev_launched_q;
+  logic [FETCH_SLOTS-1:0] alpha_launched_q;
+  logic [FETCH_SLOTS-1:0] apron_launched_q;
   logic apron_pending_q;
-  logic apron_slot_q;
+  fetch_slot_t apron_slot_q;
   logic apron_gate;
   logic [31:0] apron_index_q;
 
   logic prev_start_ready;
   logic alpha_start_ready;
   logic apron_start_ready;
-  logic [1:0] prev_done;
-  logic [1:0] alpha_done;
-  logic [1:0] apron_done;
+  logic [FETCH_SLOTS-1:0] prev_done;
+  logic [FETCH_SLOTS-1:0] alpha_done;
+  logic [FETCH_SLOTS-1:0] apron_done;
   logic prev_idle;
   logic alpha_idle;
   logic apron_idle;

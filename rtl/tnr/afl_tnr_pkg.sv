@@ -22,12 +22,40 @@ package afl_tnr_pkg;
   localparam int unsigned CUR_BANKS = 5;
   localparam int unsigned PREV_BANKS = 3;
   localparam int unsigned SLOTS = 2;
+  // The reads of a tile start three tiles ahead of its walk, one more than
+  // the current-frame window allows, to cover their latency
+  localparam int unsigned FETCH_SLOTS = 3;
+  localparam int unsigned FETCH_SLOT_W = 2;
+  typedef logic [FETCH_SLOT_W-1:0] fetch_slot_t;
 
   // RAM shapes
   localparam int unsigned CUR_DEPTH = 256;  // {slot, row / 5, quad}
-  localparam int unsigned APRON_DEPTH = 32;  // {slot, quad}
-  localparam int unsigned PREV_DEPTH = 256;  // {slot, row / 3, word}
-  localparam int unsigned ALPHA_DEPTH = 512;  // {slot, row, word}
+  localparam int unsigned APRON_DEPTH = FETCH_SLOTS * 16;  // slot x 16 + quad
+  localparam int unsigned PREV_LINES = 12;  // rows per bank
+  localparam int unsigned PREV_DEPTH = FETCH_SLOTS * PREV_LINES * 8;  // slot, row / 3, word
+  localparam int unsigned ALPHA_DEPTH = FETCH_SLOTS * OUT_ROWS_MAX * 4;  // slot, row, word
+
+  localparam int unsigned APRON_ADDR_W = $clog2(APRON_DEPTH);
+  localparam int unsigned PREV_ADDR_W = $clog2(PREV_DEPTH);
+  localparam int unsigned ALPHA_ADDR_W = $clog2(ALPHA_DEPTH);
+  typedef logic [APRON_ADDR_W-1:0] apron_addr_t;
+  typedef logic [PREV_ADDR_W-1:0] prev_addr_t;
+  typedef logic [ALPHA_ADDR_W-1:0] alpha_addr_t;
+
+  // Window RAM addresses of the fetched surfaces
+  function automatic apron_addr_t apron_address(input fetch_slot_t slot, input logic [3:0] quad);
+    return apron_addr_t'(slot * 16) + apron_addr_t'(quad);
+  endfunction
+
+  function automatic prev_addr_t prev_address(input fetch_slot_t slot, input logic [3:0] line,
+                                              input logic [2:0] word);
+    return prev_addr_t'(slot * PREV_LINES * 8) + prev_addr_t'({line, word});
+  endfunction
+
+  function automatic alpha_addr_t alpha_address(input fetch_slot_t slot, input logic [5:0] row,
+                                                input logic [1:0] word);
+    return alpha_addr_t'(slot * OUT_ROWS_MAX * 4) + alpha_addr_t'({row, word});
+  endfunction
 
   typedef logic [CODE16_W-1:0] code16_t;
   typedef code16_t [CHANNELS-1:0] tnr_pix_t;

@@ -5,63 +5,64 @@
 // different tags may interleave, so every tag keeps its own word counter.
 module afl_tnr_rd_rows
   import afl_pkg::*;
+  import afl_tnr_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                clear,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     clear,
     // Rows of one tile
-    input  logic                                start,
-    output logic                                start_ready,
-    input  logic                                start_slot,
-    input  logic                   [ADDR_W-1:0] start_addr,   // row 0, word 0
-    input  logic                   [      31:0] pitch,
-    input  logic                   [       5:0] start_row,    // window row of row 0
-    input  logic                   [       5:0] rows,         // 1 or more
-    input  logic                   [       4:0] words,        // per row, 1 to 16
-    output logic                   [       1:0] slot_done,    // nothing issued or outstanding
-    output logic                                idle,
-           afl_rd_client_if.client              rd,
+    input  logic                                     start,
+    output logic                                     start_ready,
+    input  fetch_slot_t                              start_slot,
+    input  logic                   [     ADDR_W-1:0] start_addr,   // row 0, word 0
+    input  logic                   [           31:0] pitch,
+    input  logic                   [            5:0] start_row,    // window row of row 0
+    input  logic                   [            5:0] rows,         // 1 or more
+    input  logic                   [            4:0] words,        // per row, 1 to 16
+    output logic                   [FETCH_SLOTS-1:0] slot_done,    // nothing issued or outstanding
+    output logic                                     idle,
+           afl_rd_client_if.client                   rd,
     // Window write
-    output logic                                wr_en,
-    output logic                                wr_slot,
-    output logic                   [       5:0] wr_row,
-    output logic                   [       3:0] wr_word,
-    output logic                   [AXI_DW-1:0] wr_data
+    output logic                                     wr_en,
+    output fetch_slot_t                              wr_slot,
+    output logic                   [            5:0] wr_row,
+    output logic                   [            3:0] wr_word,
+    output logic                   [     AXI_DW-1:0] wr_data
 );
 
   localparam int unsigned Tags = 1 << RD_TAG_W;
   localparam int unsigned CountW = RD_TAG_W + 1;
 
   typedef struct packed {
-    logic       slot;
-    logic [5:0] row;
-    logic [3:0] word;
+    fetch_slot_t slot;
+    logic [5:0]  row;
+    logic [3:0]  word;
   } tag_entry_t;
 
   // Walk state
-  logic                      busy_q;
-  logic                      slot_q;
-  logic       [  ADDR_W-1:0] row_addr_q;
-  logic       [        31:0] pitch_q;
-  logic       [         5:0] row_q;
-  logic       [         5:0] rows_left_q;
-  logic       [         4:0] words_q;
-  logic       [         4:0] word_q;
+  logic                       busy_q;
+  fetch_slot_t                slot_q;
+  logic        [  ADDR_W-1:0] row_addr_q;
+  logic        [        31:0] pitch_q;
+  logic        [         5:0] row_q;
+  logic        [         5:0] rows_left_q;
+  logic        [         4:0] words_q;
+  logic        [         4:0] word_q;
 
   // Tags
-  tag_entry_t                table_q      [Tags];
-  logic       [    Tags-1:0] used_q;
-  logic       [RD_TAG_W-1:0] free_tag;
-  logic                      any_free;
-  logic       [  CountW-1:0] outstanding_q[   2];
+  tag_entry_t                 table_q      [       Tags];
+  logic        [    Tags-1:0] used_q;
+  logic        [RD_TAG_W-1:0] free_tag;
+  logic                       any_free;
+  logic        [  CountW-1:0] outstanding_q[FETCH_SLOTS];
 
   // Burst
-  logic       [  ADDR_W-1:0] burst_addr;
-  logic       [         4:0] words_left;
-  logic       [         7:0] to_boundary;
-  logic       [         4:0] burst_words;
-  logic                      issue;
-  logic                      row_done;
+  logic        [  ADDR_W-1:0] burst_addr;
+  logic        [         4:0] words_left;
+  logic        [         7:0] to_boundary;
+  logic        [         4:0] burst_words;
+  logic                       issue;
+  logic                       row_done;
 
   always_comb begin
     free_tag = '0;
@@ -183,19 +184,20 @@ module afl_tnr_rd_rows
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      outstanding_q[0] <= '0;
-      outstanding_q[1] <= '0;
+      for (int s = 0; s < FETCH_SLOTS; s++) begin
+        outstanding_q[s] <= '0;
+      end
     end else begin
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < FETCH_SLOTS; s++) begin
         outstanding_q[s] <= outstanding_q[s]
-            + CountW'(issue && slot_q == 1'(s))
-            - CountW'(rd.resp_valid && rd.resp_last && beat_entry.slot == 1'(s));
+            + CountW'(issue && slot_q == FETCH_SLOT_W'(s))
+            - CountW'(rd.resp_valid && rd.resp_last && beat_entry.slot == FETCH_SLOT_W'(s));
       end
     end
   end
 
-  for (genvar s = 0; s < 2; s++) begin : g_done
-    assign slot_done[s] = !(busy_q && slot_q == 1'(s)) && outstanding_q[s] == '0;
+  for (genvar s = 0; s < FETCH_SLOTS; s++) begin : g_done
+    assign slot_done[s] = !(busy_q && slot_q == FETCH_SLOT_W'(s)) && outstanding_q[s] == '0;
   end
   assign idle = !busy_q && !req_valid_q && used_q == '0;
 

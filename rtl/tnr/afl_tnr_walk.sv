@@ -8,33 +8,35 @@ module afl_tnr_walk
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      clear,
-    input  afl_coord_t                                width,
-    input  afl_coord_t                                height,
-    input  afl_bit_pad_e                              bit_pad,
-    input  afl_format_e                               format,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input afl_coord_t width,
+    input afl_coord_t height,
+    input afl_bit_pad_e bit_pad,
+    input afl_format_e format,
     // Tile to walk
-    input  logic                                      tile_valid,     // received and fetched
-    input  tnr_tile_t                                 tile,
-    input  logic                                      room,           // downstream can take a quad
-    output logic         [          31:0]             started_count,
-    output logic         [          31:0]             done_count,
-    output logic                                      busy,
+    input logic tile_valid,  // received and fetched
+    input tnr_tile_t tile,
+    input fetch_slot_t fetch_slot,
+    input logic room,  // downstream can take a quad
+    output logic [31:0] started_count,
+    output logic [31:0] done_count,
+    output logic tile_done,
+    output logic busy,
     // Window reads
-    output logic                                      rd_en,
-    output logic         [ CUR_BANKS-1:0][       7:0] cur_rd_addr,
-    output logic         [           4:0]             apron_rd_addr,
-    output logic         [PREV_BANKS-1:0][       7:0] prev_rd_addr,
-    output logic         [           8:0]             alpha_rd_addr,
-    input  tnr_quad_t    [ CUR_BANKS-1:0]             cur_rd_data,
-    input  tnr_quad_t    [APRON_ROWS-1:0]             apron_rd_data,
-    input  logic         [PREV_BANKS-1:0][AXI_DW-1:0] prev_rd_data,
-    input  logic         [    AXI_DW-1:0]             alpha_rd_data,
+    output logic rd_en,
+    output logic [CUR_BANKS-1:0][7:0] cur_rd_addr,
+    output apron_addr_t apron_rd_addr,
+    output prev_addr_t [PREV_BANKS-1:0] prev_rd_addr,
+    output alpha_addr_t alpha_rd_addr,
+    input tnr_quad_t [CUR_BANKS-1:0] cur_rd_data,
+    input tnr_quad_t [APRON_ROWS-1:0] apron_rd_data,
+    input logic [PREV_BANKS-1:0][AXI_DW-1:0] prev_rd_data,
+    input logic [AXI_DW-1:0] alpha_rd_data,
     // Neighbourhoods
-    output logic                                      hood_valid,
-    output tnr_hood_t                                 hood
+    output logic hood_valid,
+    output tnr_hood_t hood
 );
 
   typedef enum logic [1:0] {
@@ -68,6 +70,7 @@ module afl_tnr_walk
   logic [5:0] j_end_q;
   logic [4:0] k_end_q;
   meta_t meta;
+  fetch_slot_t fetch_slot_q;
   logic issue;
   logic row_end;
   logic tile_last;
@@ -105,6 +108,7 @@ module afl_tnr_walk
       meta.row_end <= 1'b0;
       meta.tile_last <= 1'b0;
       meta.slot <= tile_index_q[0];
+      fetch_slot_q <= fetch_slot;
       meta.tx <= tile_q.tx;
       meta.ty <= tile_q.ty;
       meta.row_lo <= tile_q.ty == '0 ? 6'd4 : 6'd0;
@@ -139,6 +143,7 @@ module afl_tnr_walk
 
   assign started_count = tile_index_q + 32'(state_q != WALK_IDLE);
   assign done_count = tile_index_q;
+  assign tile_done = issue && tile_last;
 
   // Read addresses
   assign rd_en = issue;
@@ -152,10 +157,10 @@ module afl_tnr_walk
     for (int b = 0; b < PREV_BANKS; b++) begin
       logic [5:0] row;
       row = j_q + 6'((6'(b) + 6'd3 - 6'(j_q % 6'd3)) % 6'd3);
-      prev_rd_addr[b] = {meta.slot, 4'(row / 6'd3), k_q[3:1]};
+      prev_rd_addr[b] = prev_address(fetch_slot_q, 4'(row / 6'd3), k_q[3:1]);
     end
-    apron_rd_addr = {meta.slot, k_q[3:0]};
-    alpha_rd_addr = {meta.slot, j_q, 2'(({k_q, 2'b00} + 7'd1) >> 4)};
+    apron_rd_addr = apron_address(fetch_slot_q, k_q[3:0]);
+    alpha_rd_addr = alpha_address(fetch_slot_q, j_q, 2'(({k_q, 2'b00} + 7'd1) >> 4));
   end
 
   // Read stage

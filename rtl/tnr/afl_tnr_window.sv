@@ -1,4 +1,4 @@
-// TNR window RAMs, two slots each: the current frame in five banks by row
+// TNR window RAMs: the current frame in two slots and five banks by row
 // mod 5, the apron rows in four banks, the previous frame in three banks by
 // row mod 3 and the previous alpha in one. Each bank has one writer, so the
 // intake and the three read clients never compete for a port.
@@ -6,41 +6,41 @@ module afl_tnr_window
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic                                   clk,
+    input  logic                                     clk,
     // Current frame, from the intake
-    input  logic                                   cur_wr_en,
-    input  logic      [           2:0]             cur_wr_bank,
-    input  logic      [           7:0]             cur_wr_addr,
-    input  tnr_quad_t                              cur_wr_data,
+    input  logic                                     cur_wr_en,
+    input  logic        [           2:0]             cur_wr_bank,
+    input  logic        [           7:0]             cur_wr_addr,
+    input  tnr_quad_t                                cur_wr_data,
     // Apron, previous frame and previous alpha, from the fetch
-    input  logic                                   apron_wr_en,
-    input  logic                                   apron_wr_slot,
-    input  logic      [           5:0]             apron_wr_row,
-    input  logic      [           3:0]             apron_wr_word,
-    input  logic      [    AXI_DW-1:0]             apron_wr_data,
+    input  logic                                     apron_wr_en,
+    input  fetch_slot_t                              apron_wr_slot,
+    input  logic        [           5:0]             apron_wr_row,
+    input  logic        [           3:0]             apron_wr_word,
+    input  logic        [    AXI_DW-1:0]             apron_wr_data,
     // Word indexes are wider than the previous-frame and alpha rows need
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                   prev_wr_en,
-    input  logic                                   prev_wr_slot,
-    input  logic      [           5:0]             prev_wr_row,
-    input  logic      [           3:0]             prev_wr_word,
-    input  logic      [    AXI_DW-1:0]             prev_wr_data,
-    input  logic                                   alpha_wr_en,
-    input  logic                                   alpha_wr_slot,
-    input  logic      [           5:0]             alpha_wr_row,
-    input  logic      [           3:0]             alpha_wr_word,
-    input  logic      [    AXI_DW-1:0]             alpha_wr_data,
+    input  logic                                     prev_wr_en,
+    input  fetch_slot_t                              prev_wr_slot,
+    input  logic        [           5:0]             prev_wr_row,
+    input  logic        [           3:0]             prev_wr_word,
+    input  logic        [    AXI_DW-1:0]             prev_wr_data,
+    input  logic                                     alpha_wr_en,
+    input  fetch_slot_t                              alpha_wr_slot,
+    input  logic        [           5:0]             alpha_wr_row,
+    input  logic        [           3:0]             alpha_wr_word,
+    input  logic        [    AXI_DW-1:0]             alpha_wr_data,
     /* verilator lint_on UNUSEDSIGNAL */
     // Walker reads
-    input  logic                                   rd_en,
-    input  logic      [ CUR_BANKS-1:0][       7:0] cur_rd_addr,
-    input  logic      [           4:0]             apron_rd_addr,
-    input  logic      [PREV_BANKS-1:0][       7:0] prev_rd_addr,
-    input  logic      [           8:0]             alpha_rd_addr,
-    output tnr_quad_t [ CUR_BANKS-1:0]             cur_rd_data,
-    output tnr_quad_t [APRON_ROWS-1:0]             apron_rd_data,
-    output logic      [PREV_BANKS-1:0][AXI_DW-1:0] prev_rd_data,
-    output logic      [    AXI_DW-1:0]             alpha_rd_data
+    input  logic                                     rd_en,
+    input  logic        [ CUR_BANKS-1:0][       7:0] cur_rd_addr,
+    input  apron_addr_t                              apron_rd_addr,
+    input  prev_addr_t  [PREV_BANKS-1:0]             prev_rd_addr,
+    input  alpha_addr_t                              alpha_rd_addr,
+    output tnr_quad_t   [ CUR_BANKS-1:0]             cur_rd_data,
+    output tnr_quad_t   [APRON_ROWS-1:0]             apron_rd_data,
+    output logic        [PREV_BANKS-1:0][AXI_DW-1:0] prev_rd_data,
+    output logic        [    AXI_DW-1:0]             alpha_rd_data
 );
 
   // Current frame
@@ -76,7 +76,7 @@ module afl_tnr_window
     ) u_ram (
         .clk    (clk),
         .wr_en  (apron_wr_en && apron_wr_row == 6'(r)),
-        .wr_addr({apron_wr_slot, apron_wr_word}),
+        .wr_addr(apron_address(apron_wr_slot, apron_wr_word)),
         .wr_data(apron_quad),
         .rd_en  (rd_en),
         .rd_addr(apron_rd_addr),
@@ -97,7 +97,7 @@ module afl_tnr_window
     ) u_ram (
         .clk    (clk),
         .wr_en  (prev_wr_en && prev_bank == 2'(b)),
-        .wr_addr({prev_wr_slot, prev_line, prev_wr_word[2:0]}),
+        .wr_addr(prev_address(prev_wr_slot, prev_line, prev_wr_word[2:0])),
         .wr_data(prev_wr_data),
         .rd_en  (rd_en),
         .rd_addr(prev_rd_addr[b]),
@@ -112,7 +112,7 @@ module afl_tnr_window
   ) u_alpha_ram (
       .clk    (clk),
       .wr_en  (alpha_wr_en),
-      .wr_addr({alpha_wr_slot, alpha_wr_row, alpha_wr_word[1:0]}),
+      .wr_addr(alpha_address(alpha_wr_slot, alpha_wr_row, alpha_wr_word[1:0])),
       .wr_data(alpha_wr_data),
       .rd_en  (rd_en),
       .rd_addr(alpha_rd_addr),
