@@ -2,7 +2,10 @@
 rtl/pkg/afl_pkg.sv
 rtl/common/fp16/afl_fp16_pkg.sv
 rtl/geom/afl_src_pkg.sv
+rtl/resampler/afl_rsmp_pkg.sv
+rtl/resampler/afl_rsmp_coef_pkg.sv
 rtl/geom/afl_geom_pkg.sv
+rtl/unpack/afl_cups_pkg.sv
 rtl/cache/afl_cache_pkg.sv
 rtl/frontend/afl_fe_pkg.sv
 rtl/wr_dma/afl_wr_dma_pkg.sv
@@ -44,9 +47,17 @@ rtl/sched/afl_sched_walk.sv
 rtl/sched/afl_tile_sched.sv
 rtl/geom/afl_geom.sv
 rtl/geom/afl_geom_fp.sv
+rtl/geom/afl_geom_split.sv
 rtl/geom/afl_geom_setup.sv
 rtl/geom/afl_geom_walk.sv
+rtl/geom/afl_geom_delay.sv
+rtl/geom/afl_geom_persp_lane.sv
+rtl/geom/afl_geom_persp.sv
+rtl/geom/afl_geom_mesh_map.sv
+rtl/geom/afl_geom_mesh_fetch.sv
+rtl/geom/afl_geom_mesh.sv
 rtl/geom/afl_geom_warp.sv
+rtl/geom/afl_geom_planes.sv
 rtl/cache/afl_cache_addr.sv
 rtl/cache/afl_cache_data.sv
 rtl/cache/afl_cache_fill_buf.sv
@@ -58,13 +69,18 @@ rtl/cache/afl_src_cache.sv
 rtl/rd_dma/afl_rd_dma.sv
 rtl/rd_dma/afl_rd_tracker.sv
 rtl/unpack/afl_cups.sv
+rtl/unpack/afl_cups_plan.sv
+rtl/unpack/afl_cups_row.sv
+rtl/unpack/afl_cups_window.sv
 rtl/unpack/afl_unpack_cups.sv
 rtl/unpack/afl_unpack_fmt.sv
 rtl/resampler/afl_resampler.sv
 rtl/resampler/afl_rsmp_coef.sv
-rtl/resampler/afl_rsmp_hfilt.sv
-rtl/resampler/afl_rsmp_strip.sv
-rtl/resampler/afl_rsmp_vfilt.sv
+rtl/resampler/afl_rsmp_delay.sv
+rtl/resampler/afl_rsmp_dot.sv
+rtl/resampler/afl_rsmp_round.sv
+rtl/resampler/afl_rsmp_block.sv
+rtl/resampler/afl_rsmp_setup.sv
 rtl/in_color/afl_in_color.sv
 rtl/in_color/afl_in_color_delay.sv
 rtl/in_color/afl_in_color_lut.sv
