@@ -203,9 +203,14 @@ module afl_tnr_walk
     end
   end
 
-  // Side buffers: the last window quad of the previous tile
-  tnr_quad_t cur_side_q[WIN_ROWS];
-  logic [RAW_QUAD_W-1:0] prev_side_q[PREV_ROWS];
+  // Side buffers: the last window quad of the previous tile. They are banked
+  // by row like the window, so each bank is a small flop array and the five
+  // rows of a window come from five banks.
+  localparam int unsigned CurSideLines = (WIN_ROWS + CUR_BANKS - 1) / CUR_BANKS;
+  localparam int unsigned PrevSideLines = (PREV_ROWS + PREV_BANKS - 1) / PREV_BANKS;
+
+  tnr_quad_t cur_side_q[CUR_BANKS][CurSideLines];
+  logic [RAW_QUAD_W-1:0] prev_side_q[PREV_BANKS][PrevSideLines];
   logic [1:0][15:0] alpha_side_q[OUT_ROWS_MAX];
   logic capture;
   assign capture = r_valid_q && r_meta_q.k == 5'd15;
@@ -213,13 +218,17 @@ module afl_tnr_walk
   always_ff @(posedge clk) begin
     if (capture) begin
       for (int i = 0; i < 5; i++) begin
-        if ((i == 0 || r_meta_q.tile_last) && 32'(r_meta_q.j) + i < WIN_ROWS) begin
-          cur_side_q[r_meta_q.j+6'(i)] <= cur_new[i];
+        logic [5:0] row;
+        row = r_meta_q.j + 6'(i);
+        if ((i == 0 || r_meta_q.tile_last) && 32'(row) < WIN_ROWS) begin
+          cur_side_q[3'(row%6'd5)][3'(row/6'd5)] <= cur_new[i];
         end
       end
       for (int i = 0; i < 3; i++) begin
-        if ((i == 0 || r_meta_q.tile_last) && 32'(r_meta_q.j) + i < PREV_ROWS) begin
-          prev_side_q[r_meta_q.j+6'(i)] <= prev_new[i];
+        logic [5:0] row;
+        row = r_meta_q.j + 6'(i);
+        if ((i == 0 || r_meta_q.tile_last) && 32'(row) < PREV_ROWS) begin
+          prev_side_q[2'(row%6'd3)][4'(row/6'd3)] <= prev_new[i];
         end
       end
       if (32'(r_meta_q.j) < OUT_ROWS_MAX) begin
@@ -238,15 +247,19 @@ module afl_tnr_walk
 
   always_comb begin
     for (int i = 0; i < 5; i++) begin
+      logic [5:0] row;
+      row = r_meta_q.j + 6'(i);
       cur_left[i] = cur_left_q[i];
       if (r_meta_q.k == '0) begin
-        cur_left[i] = 32'(r_meta_q.j) + i < WIN_ROWS ? cur_side_q[r_meta_q.j+6'(i)] : '0;
+        cur_left[i] = 32'(row) < WIN_ROWS ? cur_side_q[3'(row%6'd5)][3'(row/6'd5)] : '0;
       end
     end
     for (int i = 0; i < 3; i++) begin
+      logic [5:0] row;
+      row = r_meta_q.j + 6'(i);
       prev_left[i] = prev_left_q[i];
       if (r_meta_q.k == '0) begin
-        prev_left[i] = 32'(r_meta_q.j) + i < PREV_ROWS ? prev_side_q[r_meta_q.j+6'(i)] : '0;
+        prev_left[i] = 32'(row) < PREV_ROWS ? prev_side_q[2'(row%6'd3)][4'(row/6'd3)] : '0;
       end
     end
     alpha_side = 32'(r_meta_q.j) < OUT_ROWS_MAX ? alpha_side_q[r_meta_q.j] : '0;
