@@ -209,31 +209,48 @@ module afl_tnr_walk
   localparam int unsigned CurSideLines = (WIN_ROWS + CUR_BANKS - 1) / CUR_BANKS;
   localparam int unsigned PrevSideLines = (PREV_ROWS + PREV_BANKS - 1) / PREV_BANKS;
 
-  tnr_quad_t cur_side_q[CUR_BANKS][CurSideLines];
-  logic [RAW_QUAD_W-1:0] prev_side_q[PREV_BANKS][PrevSideLines];
   logic [1:0][15:0] alpha_side_q[OUT_ROWS_MAX];
   logic capture;
+  tnr_quad_t [CUR_BANKS-1:0] cur_side;
+  logic [PREV_BANKS-1:0][RAW_QUAD_W-1:0] prev_side;
   assign capture = r_valid_q && r_meta_q.k == 5'd15;
 
+  for (genvar b = 0; b < CUR_BANKS; b++) begin : g_cur_side
+    tnr_quad_t side_q[CurSideLines];
+    logic [5:0] row;
+    logic [2:0] offset;
+
+    // The row of this bank among j to j + 4
+    assign offset = 3'((6'(b) + 6'd5 - 6'(r_meta_q.j % 6'd5)) % 6'd5);
+    assign row = r_meta_q.j + 6'(offset);
+    assign cur_side[b] = 32'(row) < WIN_ROWS ? side_q[3'(row/6'd5)] : '0;
+
+    always_ff @(posedge clk) begin
+      if (capture && (offset == '0 || r_meta_q.tile_last) && 32'(row) < WIN_ROWS) begin
+        side_q[3'(row/6'd5)] <= cur_new[offset];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < PREV_BANKS; b++) begin : g_prev_side
+    logic [RAW_QUAD_W-1:0] side_q[PrevSideLines];
+    logic [5:0] row;
+    logic [1:0] offset;
+
+    assign offset = 2'((6'(b) + 6'd3 - 6'(r_meta_q.j % 6'd3)) % 6'd3);
+    assign row = r_meta_q.j + 6'(offset);
+    assign prev_side[b] = 32'(row) < PREV_ROWS ? side_q[4'(row/6'd3)] : '0;
+
+    always_ff @(posedge clk) begin
+      if (capture && (offset == '0 || r_meta_q.tile_last) && 32'(row) < PREV_ROWS) begin
+        side_q[4'(row/6'd3)] <= prev_new[offset];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (capture) begin
-      for (int i = 0; i < 5; i++) begin
-        logic [5:0] row;
-        row = r_meta_q.j + 6'(i);
-        if ((i == 0 || r_meta_q.tile_last) && 32'(row) < WIN_ROWS) begin
-          cur_side_q[3'(row%6'd5)][3'(row/6'd5)] <= cur_new[i];
-        end
-      end
-      for (int i = 0; i < 3; i++) begin
-        logic [5:0] row;
-        row = r_meta_q.j + 6'(i);
-        if ((i == 0 || r_meta_q.tile_last) && 32'(row) < PREV_ROWS) begin
-          prev_side_q[2'(row%6'd3)][4'(row/6'd3)] <= prev_new[i];
-        end
-      end
-      if (32'(r_meta_q.j) < OUT_ROWS_MAX) begin
-        alpha_side_q[r_meta_q.j] <= alpha_rd_data[AXI_DW-1-:32];
-      end
+    if (capture && 32'(r_meta_q.j) < OUT_ROWS_MAX) begin
+      alpha_side_q[r_meta_q.j] <= alpha_rd_data[AXI_DW-1-:32];
     end
   end
 
@@ -249,18 +266,12 @@ module afl_tnr_walk
     for (int i = 0; i < 5; i++) begin
       logic [5:0] row;
       row = r_meta_q.j + 6'(i);
-      cur_left[i] = cur_left_q[i];
-      if (r_meta_q.k == '0) begin
-        cur_left[i] = 32'(row) < WIN_ROWS ? cur_side_q[3'(row%6'd5)][3'(row/6'd5)] : '0;
-      end
+      cur_left[i] = r_meta_q.k == '0 ? cur_side[3'(row%6'd5)] : cur_left_q[i];
     end
     for (int i = 0; i < 3; i++) begin
       logic [5:0] row;
       row = r_meta_q.j + 6'(i);
-      prev_left[i] = prev_left_q[i];
-      if (r_meta_q.k == '0) begin
-        prev_left[i] = 32'(row) < PREV_ROWS ? prev_side_q[2'(row%6'd3)][4'(row/6'd3)] : '0;
-      end
+      prev_left[i] = r_meta_q.k == '0 ? prev_side[2'(row%6'd3)] : prev_left_q[i];
     end
     alpha_side = 32'(r_meta_q.j) < OUT_ROWS_MAX ? alpha_side_q[r_meta_q.j] : '0;
   end
