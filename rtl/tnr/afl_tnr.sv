@@ -219,6 +219,7 @@ module afl_tnr
 
   // Window
   logic rd_en;
+  logic walk_issued;
   logic [CUR_BANKS-1:0][7:0] cur_rd_addr;
   apron_addr_t apron_rd_addr;
   prev_addr_t [PREV_BANKS-1:0] prev_rd_addr;
@@ -287,7 +288,7 @@ module afl_tnr
     if (!rst_n || clear) begin
       in_flight_q <= '0;
     end else begin
-      in_flight_q <= in_flight_q + (FifoCountW + 1)'(rd_en) - (FifoCountW + 1)'(result_valid);
+      in_flight_q <= in_flight_q + (FifoCountW + 1)'(walk_issued) - (FifoCountW + 1)'(result_valid);
     end
   end
 
@@ -307,6 +308,7 @@ module afl_tnr
       .done_count   (walk_done),
       .tile_done    (walk_step),
       .busy         (walk_busy),
+      .issued       (walk_issued),
       .rd_en        (rd_en),
       .cur_rd_addr  (cur_rd_addr),
       .apron_rd_addr(apron_rd_addr),

@@ -25,6 +25,7 @@ module afl_tnr_walk
     output logic tile_done,
     output logic busy,
     // Window reads
+    output logic issued,  // a quad entered the walk, for the FIFO credit
     output logic rd_en,
     output logic [CUR_BANKS-1:0][7:0] cur_rd_addr,
     output apron_addr_t apron_rd_addr,
@@ -144,24 +145,57 @@ module afl_tnr_walk
   assign started_count = tile_index_q + 32'(state_q != WALK_IDLE);
   assign done_count = tile_index_q;
   assign tile_done = issue && tile_last;
+  assign issued = issue;
 
-  // Read addresses
-  assign rd_en = issue;
+  // Read addresses, registered because each drives a row of RAM macros
+  logic [CUR_BANKS-1:0][7:0] cur_addr;
+  prev_addr_t [PREV_BANKS-1:0] prev_addr;
+  apron_addr_t apron_addr;
+  alpha_addr_t alpha_addr;
+
   always_comb begin
     for (int b = 0; b < CUR_BANKS; b++) begin
       logic [5:0] row;
       // The row of bank b among j to j + 4
       row = j_q + 6'((6'(b) + 6'd5 - 6'(j_q % 6'd5)) % 6'd5);
-      cur_rd_addr[b] = {meta.slot, 3'(row / 6'd5), k_q[3:0]};
+      cur_addr[b] = {meta.slot, 3'(row / 6'd5), k_q[3:0]};
     end
     for (int b = 0; b < PREV_BANKS; b++) begin
       logic [5:0] row;
       row = j_q + 6'((6'(b) + 6'd3 - 6'(j_q % 6'd3)) % 6'd3);
-      prev_rd_addr[b] = prev_address(fetch_slot_q, 4'(row / 6'd3), k_q[3:1]);
+      prev_addr[b] = prev_address(fetch_slot_q, 4'(row / 6'd3), k_q[3:1]);
     end
-    apron_rd_addr = apron_address(fetch_slot_q, k_q[3:0]);
-    alpha_rd_addr = alpha_address(fetch_slot_q, j_q, 2'(({k_q, 2'b00} + 7'd1) >> 4));
+    apron_addr = apron_address(fetch_slot_q, k_q[3:0]);
+    alpha_addr = alpha_address(fetch_slot_q, j_q, 2'(({k_q, 2'b00} + 7'd1) >> 4));
   end
+
+  // Address stage
+  logic  a_valid_q;
+  meta_t a_meta_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      a_valid_q <= 1'b0;
+    end else begin
+      a_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      cur_rd_addr <= cur_addr;
+      prev_rd_addr <= prev_addr;
+      apron_rd_addr <= apron_addr;
+      alpha_rd_addr <= alpha_addr;
+      a_meta_q <= meta;
+      a_meta_q.j <= j_q;
+      a_meta_q.k <= k_q;
+      a_meta_q.row_end <= row_end;
+      a_meta_q.tile_last <= tile_last;
+    end
+  end
+
+  assign rd_en = a_valid_q;
 
   // Read stage
   logic  r_valid_q;
@@ -171,17 +205,13 @@ module afl_tnr_walk
     if (!rst_n || clear) begin
       r_valid_q <= 1'b0;
     end else begin
-      r_valid_q <= issue;
+      r_valid_q <= a_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
-      r_meta_q <= meta;
-      r_meta_q.j <= j_q;
-      r_meta_q.k <= k_q;
-      r_meta_q.row_end <= row_end;
-      r_meta_q.tile_last <= tile_last;
+    if (a_valid_q) begin
+      r_meta_q <= a_meta_q;
     end
   end
 
@@ -423,6 +453,6 @@ module afl_tnr_walk
     end
   end
 
-  assign busy = state_q != WALK_IDLE || r_valid_q || w_valid_q;
+  assign busy = state_q != WALK_IDLE || a_valid_q || r_valid_q || w_valid_q;
 
 endmodule
