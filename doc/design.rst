@@ -542,7 +542,7 @@ current-frame slots: the intake of a tile waits for the walk two tiles
 back, so every cycle the walk spends beyond 512 per tile (setup, the 17th
 quad of the right-edge tiles, the two extra rows at the bottom) stalls the
 tap. At the top
-level (``tnr_perf``) a 512x256 ARGB8 copy with TNR reaches 1.81 pixels per
+level (``tnr_perf``) a 512x256 ARGB8 copy with TNR reaches 1.85 pixels per
 clock: a pixel then reads 11 bytes (source, previous frame, previous alpha,
 apron), and the read bus gives 24 bytes per clock with read data withheld a
 quarter of the time.
