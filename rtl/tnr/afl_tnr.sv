@@ -231,6 +231,7 @@ module afl_tnr
 
   afl_tnr_window u_window (
       .clk          (clk),
+      .rst_n        (rst_n),
       .cur_wr_en    (cur_wr_en),
       .cur_wr_bank  (cur_wr_bank),
       .cur_wr_addr  (cur_wr_addr),

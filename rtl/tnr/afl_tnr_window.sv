@@ -7,6 +7,7 @@ module afl_tnr_window
   import afl_tnr_pkg::*;
 (
     input  logic                                     clk,
+    input  logic                                     rst_n,
     // Current frame, from the intake
     input  logic                                     cur_wr_en,
     input  logic        [           2:0]             cur_wr_bank,
@@ -59,12 +60,43 @@ module afl_tnr_window
     );
   end
 
-  // Apron rows, stored without the unused fourth field of each pixel
-  tnr_quad_t apron_quad;
-  always_comb begin
+  // Fetched words: bank and address registered ahead of the macros
+  logic [APRON_ROWS-1:0] apron_we_q;
+  apron_addr_t apron_wa_q;
+  tnr_quad_t apron_wd_q;
+  logic [PREV_BANKS-1:0] prev_we_q;
+  prev_addr_t prev_wa_q;
+  logic [AXI_DW-1:0] prev_wd_q;
+  logic alpha_we_q;
+  alpha_addr_t alpha_wa_q;
+  logic [AXI_DW-1:0] alpha_wd_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apron_we_q <= '0;
+      prev_we_q  <= '0;
+      alpha_we_q <= 1'b0;
+    end else begin
+      for (int r = 0; r < APRON_ROWS; r++) begin
+        apron_we_q[r] <= apron_wr_en && apron_wr_row == 6'(r);
+      end
+      for (int b = 0; b < PREV_BANKS; b++) begin
+        prev_we_q[b] <= prev_wr_en && prev_wr_row % 6'd3 == 6'(b);
+      end
+      alpha_we_q <= alpha_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    apron_wa_q <= apron_address(apron_wr_slot, apron_wr_word);
+    prev_wa_q  <= prev_address(prev_wr_slot, 4'(prev_wr_row / 6'd3), prev_wr_word[2:0]);
+    alpha_wa_q <= alpha_address(alpha_wr_slot, alpha_wr_row, alpha_wr_word[1:0]);
+    prev_wd_q  <= prev_wr_data;
+    alpha_wd_q <= alpha_wr_data;
+    // Apron pixels are stored without their unused fourth field
     for (int k = 0; k < 4; k++) begin
       for (int c = 0; c < CHANNELS; c++) begin
-        apron_quad[k][c] = apron_wr_data[64*k+16*c+:16];
+        apron_wd_q[k][c] <= apron_wr_data[64*k+16*c+:16];
       end
     end
   end
@@ -75,9 +107,9 @@ module afl_tnr_window
         .DEPTH(APRON_DEPTH)
     ) u_ram (
         .clk    (clk),
-        .wr_en  (apron_wr_en && apron_wr_row == 6'(r)),
-        .wr_addr(apron_address(apron_wr_slot, apron_wr_word)),
-        .wr_data(apron_quad),
+        .wr_en  (apron_we_q[r]),
+        .wr_addr(apron_wa_q),
+        .wr_data(apron_wd_q),
         .rd_en  (rd_en),
         .rd_addr(apron_rd_addr),
         .rd_data(apron_rd_data[r])
@@ -85,20 +117,15 @@ module afl_tnr_window
   end
 
   // Previous frame
-  logic [1:0] prev_bank;
-  logic [3:0] prev_line;
-  assign prev_bank = 2'(prev_wr_row % 6'd3);
-  assign prev_line = 4'(prev_wr_row / 6'd3);
-
   for (genvar b = 0; b < PREV_BANKS; b++) begin : g_prev
     afl_ram_1r1w #(
         .WIDTH(AXI_DW),
         .DEPTH(PREV_DEPTH)
     ) u_ram (
         .clk    (clk),
-        .wr_en  (prev_wr_en && prev_bank == 2'(b)),
-        .wr_addr(prev_address(prev_wr_slot, prev_line, prev_wr_word[2:0])),
-        .wr_data(prev_wr_data),
+        .wr_en  (prev_we_q[b]),
+        .wr_addr(prev_wa_q),
+        .wr_data(prev_wd_q),
         .rd_en  (rd_en),
         .rd_addr(prev_rd_addr[b]),
         .rd_data(prev_rd_data[b])
@@ -111,9 +138,9 @@ module afl_tnr_window
       .DEPTH(ALPHA_DEPTH)
   ) u_alpha_ram (
       .clk    (clk),
-      .wr_en  (alpha_wr_en),
-      .wr_addr(alpha_address(alpha_wr_slot, alpha_wr_row, alpha_wr_word[1:0])),
-      .wr_data(alpha_wr_data),
+      .wr_en  (alpha_we_q),
+      .wr_addr(alpha_wa_q),
+      .wr_data(alpha_wd_q),
       .rd_en  (rd_en),
       .rd_addr(alpha_rd_addr),
       .rd_data(alpha_rd_data)
