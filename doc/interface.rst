@@ -1394,6 +1394,12 @@ latency and read data withheld a quarter of the time, the target is at least
 3.5 pixel-layers per clock. The same target holds for four overlapping 8-bit
 4:2:0 layers at 1:1 or upscale.
 
+With TNR on, the unit takes one output quad per clock. Each pixel then also
+reads about 7 bytes (previous frame, previous alpha and apron) and writes 7,
+so a TNR job is usually bound by the read bus rather than by TNR. The
+``tnr_perf`` test reports the rate of a 512x256 ARGB8 copy with TNR.
+
+
 In scale mode the resampler filters one footprint per clock. A quad takes
 one footprint when the tap blocks of all its lanes fit one 8x5 footprint,
 and otherwise as many as it needs, like a warp quad. With whole-number
