@@ -24,6 +24,7 @@ package afl_model_pkg;
   `include "afl_ref_yuv.svh"
   `include "afl_ref_geom.svh"
   `include "afl_ref_filter.svh"
+  `include "afl_ref_tnr.svh"
   `include "afl_scoreboard.svh"
 
 endpackage

@@ -14,6 +14,10 @@ class afl_ref_model;
   afl_ref_color color = new();
   afl_ref_source sampler = new();
 
+  // Composed pixels by y * 65536 + x, for TNR
+  bit keep_composed;
+  afl_rgba_t composed[int];
+
   static function bit [2:0] flags(bit [15:0] h);
     if (afl_fp16::is_nan(h)) return 3'b100;
     if (afl_fp16::is_inf(h)) return h[15] ? 3'b010 : 3'b001;
@@ -253,6 +257,7 @@ class afl_ref_model;
           default: ;
         endcase
 
+        if (keep_composed) composed[y*65536+x] = pixel;
         color.out_pixel(this, job, pixel, bytes, alpha_lanes);
         address = afl_addr_t'(job.out_addr + longint'(y) * job.out_pitch + longint'(x) * bytes_per_pixel);
         for (int i = 0; i < bytes_per_pixel; i++) begin

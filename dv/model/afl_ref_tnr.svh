@@ -1,0 +1,398 @@
+// TNR frame, alpha surface and apron bytes of a job, from the composed input
+
+class afl_tnr_cfg;
+  bit alpha_blend;
+  bit beta_blend;
+  bit range_en;
+  bit domain_en;
+  bit temp_restrict;
+  bit alpha_clip;
+  bit [9:0] format = FMT_A8R8G8B8;
+  bit [1:0] pad_mode;
+  bit [1:0] round_mode = 2'd1;
+  bit alpha_round;
+  bit beta_round;
+  bit [2:0] src_sel;
+  int unsigned weight_luma;
+  int unsigned multiplier;
+  int unsigned inc_cap;
+  int unsigned scale_iir = 1024;
+  int unsigned max_luma = 1024;
+  int unsigned min_luma;
+  int unsigned max_chroma = 1024;
+  int unsigned min_chroma;
+  int unsigned beta_max;
+  int unsigned beta_min;
+  int unsigned beta_x1;
+  int unsigned beta_x2;
+  int unsigned beta_step;
+  int unsigned luma_shift;
+  int unsigned chroma_shift;
+  bit [7:0] domain[12];
+  bit [15:0] lut[9];
+  bit [7:0] range_luma[64];
+  bit [7:0] range_chroma[64];
+
+  afl_addr_t out_addr;
+  afl_addr_t prev_addr;
+  afl_addr_t alpha_addr;
+  afl_addr_t prev_alpha_addr;
+  afl_addr_t apron_addr;
+  int unsigned pitch;
+  int unsigned alpha_pitch;
+  int unsigned apron_pitch;
+
+  function void randomize_settings();
+    bit [2:0] sources[3] = '{3'd0, 3'd2, 3'd3};
+    bit [9:0] formats[5] = '{FMT_A8B8G8R8, FMT_A8R8G8B8, FMT_B8G8R8A8, FMT_R8G8B8A8, FMT_A2R10G10B10};
+    alpha_blend = $urandom_range(0, 3) != 0;
+    beta_blend = $urandom_range(0, 3) != 0;
+    range_en = $urandom_range(0, 1);
+    domain_en = $urandom_range(0, 1);
+    temp_restrict = $urandom_range(0, 1);
+    alpha_clip = $urandom_range(0, 1);
+    format = formats[$urandom_range(0, 4)];
+    pad_mode = 2'($urandom_range(0, 2));
+    round_mode = 2'($urandom_range(0, 2));
+    alpha_round = $urandom_range(0, 1);
+    beta_round = $urandom_range(0, 1);
+    src_sel = sources[$urandom_range(0, 2)];
+    weight_luma = $urandom_range(0, 3) == 0 ? $urandom_range(33, 63) : $urandom_range(0, 32);
+    multiplier = $urandom_range(0, 63);
+    inc_cap = $urandom_range(0, 2047);
+    scale_iir = $urandom_range(0, 2047);
+    max_luma = $urandom_range(0, 2047);
+    min_luma = $urandom_range(0, 1200);
+    max_chroma = $urandom_range(0, 2047);
+    min_chroma = $urandom_range(0, 1200);
+    beta_max = $urandom_range(0, 2047);
+    beta_min = $urandom_range(0, 2047);
+    beta_x1 = $urandom_range(0, 2047);
+    beta_x2 = $urandom_range(0, 2047);
+    beta_step = $urandom_range(0, 2047);
+    luma_shift = $urandom_range(0, 15);
+    chroma_shift = $urandom_range(0, 15);
+    foreach (domain[i]) domain[i] = 8'($urandom());
+    foreach (lut[i]) lut[i] = 16'($urandom());
+    foreach (range_luma[i]) range_luma[i] = 8'($urandom());
+    foreach (range_chroma[i]) range_chroma[i] = 8'($urandom());
+  endfunction
+
+  function void pack(ref bit [7:0] descriptor[]);
+    afl_job::put(descriptor, D_OUT_TNRSRCSEL, D_OUT_TNRSRCSEL_LSB, 3, src_sel);
+    afl_job::put(descriptor, D_TNR_TNREN, D_TNR_TNREN_LSB, 1, 1);
+    afl_job::put(descriptor, D_TNR_ALPHABLEND, D_TNR_ALPHABLEND_LSB, 1, alpha_blend);
+    afl_job::put(descriptor, D_TNR_BETABLEND, D_TNR_BETABLEND_LSB, 1, beta_blend);
+    afl_job::put(descriptor, D_TNR_BILATERALRANGE, D_TNR_BILATERALRANGE_LSB, 1, range_en);
+    afl_job::put(descriptor, D_TNR_BILATERALDOMAIN, D_TNR_BILATERALDOMAIN_LSB, 1, domain_en);
+    afl_job::put(descriptor, D_TNR_ALPHATEMPRESTRICT, D_TNR_ALPHATEMPRESTRICT_LSB, 1,
+                 temp_restrict);
+    afl_job::put(descriptor, D_TNR_ALPHACLIP, D_TNR_ALPHACLIP_LSB, 1, alpha_clip);
+    afl_job::put(descriptor, D_TNR_TNROUTFORMAT, D_TNR_TNROUTFORMAT_LSB, 10, format);
+    afl_job::put(descriptor, D_TNR_TNRBITDEPTHUPCONVMODE, D_TNR_TNRBITDEPTHUPCONVMODE_LSB, 2,
+                 pad_mode);
+    afl_job::put(descriptor, D_TNR_TNROUTGROUNDMODE, D_TNR_TNROUTGROUNDMODE_LSB, 2, round_mode);
+    afl_job::put(descriptor, D_TNR_TNRALPHAROUNDMODE, D_TNR_TNRALPHAROUNDMODE_LSB, 1, alpha_round);
+    afl_job::put(descriptor, D_TNR_TNRBETAROUNDMODE, D_TNR_TNRBETAROUNDMODE_LSB, 1, beta_round);
+    afl_job::put(descriptor, D_TNR_SADWEIGHTLUMA, D_TNR_SADWEIGHTLUMA_LSB, 6, weight_luma);
+    afl_job::put(descriptor, D_TNR_SADMULTIPLER, D_TNR_SADMULTIPLER_LSB, 6, multiplier);
+    afl_job::put(descriptor, D_TNR_ALPHATEMPINCCAP, D_TNR_ALPHATEMPINCCAP_LSB, 11, inc_cap);
+    afl_job::put(descriptor, D_TNR_ALPHASCALEIIR, D_TNR_ALPHASCALEIIR_LSB, 11, scale_iir);
+    afl_job::put(descriptor, D_TNR_ALPHAMAXLUMA, D_TNR_ALPHAMAXLUMA_LSB, 11, max_luma);
+    afl_job::put(descriptor, D_TNR_ALPHAMINLUMA, D_TNR_ALPHAMINLUMA_LSB, 11, min_luma);
+    afl_job::put(descriptor, D_TNR_ALPHAMAXCHROMA, D_TNR_ALPHAMAXCHROMA_LSB, 11, max_chroma);
+    afl_job::put(descriptor, D_TNR_ALPHAMINCHROMA, D_TNR_ALPHAMINCHROMA_LSB, 11, min_chroma);
+    afl_job::put(descriptor, D_TNR_BETAMAX, D_TNR_BETAMAX_LSB, 11, beta_max);
+    afl_job::put(descriptor, D_TNR_BETAMIN, D_TNR_BETAMIN_LSB, 11, beta_min);
+    afl_job::put(descriptor, D_TNR_BETAX1, D_TNR_BETAX1_LSB, 11, beta_x1);
+    afl_job::put(descriptor, D_TNR_BETAX2, D_TNR_BETAX2_LSB, 11, beta_x2);
+    afl_job::put(descriptor, D_TNR_BETACALCSTEP, D_TNR_BETACALCSTEP_LSB, 11, beta_step);
+    afl_job::put(descriptor, D_TNR_BILATERALRANGELUMASHIFT, D_TNR_BILATERALRANGELUMASHIFT_LSB, 4,
+                 luma_shift);
+    afl_job::put(descriptor, D_TNR_BILATERALRANGECHROMASHIFT,
+                 D_TNR_BILATERALRANGECHROMASHIFT_LSB, 4, chroma_shift);
+    foreach (domain[i])
+    afl_job::put(descriptor, D_TNR_BILATERALDOMAINCOEFFTABLE + i, 0, 8, domain[i]);
+    foreach (lut[i]) afl_job::put(descriptor, D_TNR_ALPHALUTVALUE + 2 * i, 0, 16, lut[i]);
+    foreach (range_luma[i]) begin
+      afl_job::put(descriptor, D_TNR_BILATERALRANGELUMATABLE + i, 0, 8, range_luma[i]);
+      afl_job::put(descriptor, D_TNR_BILATERALRANGECHROMATABLE + i, 0, 8, range_chroma[i]);
+    end
+    afl_job::put_wide(descriptor, D_TNR_TNROUTPLANE0ADDR, 8, out_addr);
+    afl_job::put(descriptor, D_TNR_TNROUTPLANE0PITCH, 0, 32, pitch);
+    afl_job::put_wide(descriptor, D_TNR_PREVPLANE0ADDR, 8, prev_addr);
+    afl_job::put(descriptor, D_TNR_PREVPLANE0PITCH, 0, 32, pitch);
+    afl_job::put_wide(descriptor, D_TNR_ALPHAADDR, 8, alpha_addr);
+    afl_job::put_wide(descriptor, D_TNR_PREVALPHAADDR, 8, prev_alpha_addr);
+    afl_job::put(descriptor, D_TNR_ALPHAPITCH, 0, 32, alpha_pitch);
+    afl_job::put_wide(descriptor, D_TNR_APRONADDR, 8, apron_addr);
+    afl_job::put(descriptor, D_TNR_APRONPITCH, 0, 32, apron_pitch);
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "format %0d pad %0d round %0d src %0d blends %0d%0d range %0d domain %0d restrict %0d clip %0d rounds %0d%0d wL %0d mult %0d cap %0d iir %0d luma [%0d, %0d] chroma [%0d, %0d] beta %0d..%0d x1 %0d x2 %0d step %0d shifts %0d %0d",
+        format, pad_mode, round_mode, src_sel, alpha_blend, beta_blend, range_en, domain_en,
+        temp_restrict, alpha_clip, alpha_round, beta_round, weight_luma, multiplier, inc_cap,
+        scale_iir, min_luma, max_luma, min_chroma, max_chroma, beta_min, beta_max, beta_x1,
+        beta_x2, beta_step, luma_shift, chroma_shift);
+  endfunction
+endclass
+
+class afl_ref_tnr;
+
+  localparam int TileHeight = 32;
+
+  int width;
+  int height;
+  int current[][][3];
+  int previous[][][3];
+  int previous_alpha[][];
+
+  // Composed FP16 value to a 16-bit code, ties to even
+  static function int to_code(bit [15:0] half);
+    int exponent = half[14:10];
+    longint mantissa = half[9:0];
+    longint product;
+    longint result;
+    longint remainder;
+    longint midpoint;
+    int shift;
+    if (half[15] || exponent == 31 && mantissa != 0) return 0;
+    if (exponent >= 15) return 65535;
+    if (exponent != 0) mantissa += 1024;
+    shift = exponent == 0 ? 24 : 25 - exponent;
+    product = mantissa * 65535;
+    result = product >> shift;
+    remainder = product - (result << shift);
+    midpoint = 64'sd1 << (shift - 1);
+    if (remainder > midpoint || remainder == midpoint && result[0]) result++;
+    return int'(result);
+  endfunction
+
+  // t / 2^k: rule 0 truncates, 1 rounds ties away from zero, 2 ties to even
+  static function longint round_shift(longint t, int k, int rule);
+    longint magnitude = t < 0 ? -t : t;
+    longint quotient = magnitude >> k;
+    longint remainder = magnitude - (quotient << k);
+    longint midpoint = 64'sd1 << (k - 1);
+    if (rule == 1 && remainder >= midpoint) quotient++;
+    if (rule == 2 && (remainder > midpoint || remainder == midpoint && quotient[0])) quotient++;
+    return t < 0 ? -quotient : quotient;
+  endfunction
+
+  static function int clip(int value, int low, int high);
+    return value < low ? low : value > high ? high : value;
+  endfunction
+
+  // 2^24 / (Wsum / 2^e) from the table and one Newton step
+  static function longint reciprocal(int weight_sum, output int e);
+    longint n;
+    longint i;
+    longint b;
+    longint r0;
+    longint d;
+    e = 0;
+    while ((weight_sum >> (e + 1)) != 0) e++;
+    n = longint'(weight_sum) << (12 - e);
+    i = (n >> 5) % 128;
+    b = 257 + 2 * i;
+    r0 = ((64'sd1 << 25) + b) / (2 * b);
+    d = (64'sd1 << 29) - n * r0;
+    return (r0 * (d >>> 10)) >>> 10;
+  endfunction
+
+  function void unpack_previous(afl_tnr_cfg cfg, afl_image image);
+    bit replicate = cfg.pad_mode != 2'd1;
+    previous = new[height];
+    previous_alpha = new[height];
+    for (int y = 0; y < height; y++) begin
+      previous[y] = new[width];
+      previous_alpha[y] = new[width];
+      for (int x = 0; x < width; x++) begin
+        afl_addr_t address = afl_addr_t'(cfg.prev_addr + longint'(y) * cfg.pitch + 4 * x);
+        afl_addr_t alpha = afl_addr_t'(cfg.prev_alpha_addr + longint'(y) * cfg.alpha_pitch + 2 * x);
+        bit [31:0] word;
+        for (int i = 0; i < 4; i++) word[8*i+:8] = image.read(afl_addr_t'(address + i));
+        if (cfg.format == FMT_A2R10G10B10) begin
+          previous[y][x][0] = afl_ref_model::widen(word[29:20], 10, replicate);
+          previous[y][x][1] = afl_ref_model::widen(word[19:10], 10, replicate);
+          previous[y][x][2] = afl_ref_model::widen(word[9:0], 10, replicate);
+        end else begin
+          for (int c = 0; c < 3; c++)
+          previous[y][x][c] = afl_ref_model::widen(word[8*argb8_lane(cfg.format, c)+:8], 8,
+                                                   replicate);
+        end
+        previous_alpha[y][x] = {image.read(afl_addr_t'(alpha + 1)), image.read(alpha)} & 16'h07FF;
+      end
+    end
+  endfunction
+
+  function int cur(int x, int y, int c);
+    return current[clip(y, 0, height - 1)][clip(x, 0, width - 1)][c];
+  endfunction
+
+  function int prev(int x, int y, int c);
+    return previous[clip(y, 0, height - 1)][clip(x, 0, width - 1)][c];
+  endfunction
+
+  function int bilateral(afl_tnr_cfg cfg, int x, int y, int c);
+    int base = c == 1 ? 0 : 6;
+    int shift = c == 1 ? cfg.luma_shift : cfg.chroma_shift;
+    int centre = cur(x, y, c);
+    longint weight_sum = 0;
+    longint sum = 0;
+    longint r1;
+    int e;
+    for (int j = -2; j <= 2; j++) begin
+      for (int i = -2; i <= 2; i++) begin
+        int v = cur(x + i, y + j, c);
+        int distance = i * i + j * j;
+        int index = distance == 8 ? 5 : distance == 5 ? 4 : distance == 4 ? 3 : distance;
+        int difference = (v >> 4) - (centre >> 4);
+        int domain = cfg.domain_en ? int'(cfg.domain[base+index]) : 256;
+        int range = 256;
+        int entry;
+        int weight;
+        if (difference < 0) difference = -difference;
+        entry = difference >> shift;
+        if (entry > 63) entry = 63;
+        if (cfg.range_en) range = c == 1 ? cfg.range_luma[entry] : cfg.range_chroma[entry];
+        weight = (domain * range) >> 8;
+        weight_sum += weight;
+        sum += longint'(weight) * v;
+      end
+    end
+    if (weight_sum == 0) return centre;
+    r1 = reciprocal(int'(weight_sum), e);
+    sum = (sum * r1 + (64'sd1 << (23 + e))) >> (24 + e);
+    return sum > 65535 ? 65535 : int'(sum);
+  endfunction
+
+  // Alpha and beta of one class, and the capped alpha e
+  function void alpha_beta(afl_tnr_cfg cfg, int m, int x, int y, bit luma, output int alpha,
+                           output int beta, output int e);
+    int calc_rule = cfg.alpha_round ? 1 : 0;
+    int beta_rule = cfg.beta_round ? 1 : 0;
+    int k = m >> 9;
+    int f = m % 512;
+    int low = cfg.lut[k] & 16'h07FF;
+    int high = cfg.lut[k+1] & 16'h07FF;
+    int a0 = low + int'(round_shift(longint'(high - low) * f, 9, calc_rule));
+    int b;
+    if (a0 > 1024) a0 = 1024;
+    b = a0;
+    if (cfg.alpha_clip) begin
+      int minimum = luma ? cfg.min_luma : cfg.min_chroma;
+      int maximum = luma ? cfg.max_luma : cfg.max_chroma;
+      if (b < minimum) b = minimum;
+      if (b > maximum) b = maximum;
+    end
+    if (b > 1024) b = 1024;
+    e = b;
+    if (cfg.temp_restrict && e > previous_alpha[y][x] + int'(cfg.inc_cap))
+      e = previous_alpha[y][x] + cfg.inc_cap;
+    alpha = int'(round_shift(longint'(e) * cfg.scale_iir, 10, calc_rule));
+    if (alpha > 1024) alpha = 1024;
+    if (alpha >= int'(cfg.beta_x1)) beta = cfg.beta_max > 1024 ? 1024 : cfg.beta_max;
+    else if (alpha <= int'(cfg.beta_x2)) beta = cfg.beta_min > 1024 ? 1024 : cfg.beta_min;
+    else
+      beta = clip(int'(cfg.beta_max) - int'(round_shift(
+                  longint'(int'(cfg.beta_x1) - alpha) * cfg.beta_step, 5, beta_rule)), 0, 1024);
+  endfunction
+
+  // Adds the TNR frame and alpha bytes to `written`
+  function void run(afl_tnr_cfg cfg, afl_image image, ref afl_byte_map_t written);
+    int bits = cfg.format == FMT_A2R10G10B10 ? 10 : 8;
+    int blend_rule = cfg.alpha_round ? 2 : 1;
+    int spatial_rule = cfg.beta_round ? 2 : 1;
+    int wl = cfg.weight_luma;
+    int wc = wl > 32 ? 0 : (32 - wl) >> 1;
+    unpack_previous(cfg, image);
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        longint sad = 0;
+        int m;
+        int alpha[2];
+        int beta[2];
+        int stored;
+        int unused;
+        int codes[3];
+        bit [31:0] word;
+        afl_addr_t address;
+
+        // weighted SAD
+        for (int j = -1; j <= 1; j++) begin
+          for (int i = -1; i <= 1; i++) begin
+            int d[3];
+            for (int c = 0; c < 3; c++) begin
+              d[c] = (cur(x + i, y + j, c) >> 4) - (prev(x + i, y + j, c) >> 4);
+              if (d[c] < 0) d[c] = -d[c];
+            end
+            sad += wl * d[1] + wc * (d[0] + d[2]);
+          end
+        end
+        sad = (sad * cfg.multiplier) >> 8;
+        m = sad > 4095 ? 4095 : int'(sad);
+
+        // chroma, then luma
+        alpha_beta(cfg, m, x, y, 1'b0, alpha[0], beta[0], unused);
+        alpha_beta(cfg, m, x, y, 1'b1, alpha[1], beta[1], stored);
+
+        // blends and output codes
+        for (int c = 0; c < 3; c++) begin
+          int luma = c == 1;
+          int centre = current[y][x][c];
+          int s = centre;
+          int o;
+          if (cfg.beta_blend)
+            s = centre + int'(round_shift(
+                longint'(beta[luma]) * (bilateral(cfg, x, y, c) - centre), 10, spatial_rule));
+          o = s;
+          if (cfg.alpha_blend)
+            o = s + int'(round_shift(
+                longint'(alpha[luma]) * (previous[y][x][c] - s), 10, blend_rule));
+          o = clip(o, 0, 65535);
+          if (cfg.round_mode == 2'd0) codes[c] = int'(longint'(o) * ((1 << bits) - 1) / 65535);
+          else codes[c] = int'((2 * longint'(o) * ((1 << bits) - 1) + 65535) / 131070);
+        end
+
+        // frame and alpha bytes
+        if (bits == 10) word = {2'b11, 10'(codes[0]), 10'(codes[1]), 10'(codes[2])};
+        else begin
+          word = 32'hFFFF_FFFF;
+          for (int c = 0; c < 3; c++) word[8*argb8_lane(cfg.format, c)+:8] = 8'(codes[c]);
+        end
+        address = afl_addr_t'(cfg.out_addr + longint'(y) * cfg.pitch + 4 * x);
+        for (int i = 0; i < 4; i++) written[afl_addr_t'(address+i)] = word[8*i+:8];
+        address = afl_addr_t'(cfg.alpha_addr + longint'(y) * cfg.alpha_pitch + 2 * x);
+        written[address] = 8'(stored);
+        written[afl_addr_t'(address+1)] = 8'(stored >> 8);
+      end
+    end
+  endfunction
+
+  // Apron bytes after a whole job, and how often each is written
+  function void apron(afl_tnr_cfg cfg, ref afl_byte_map_t written,
+                      ref int unsigned counts[afl_addr_t]);
+    for (int q = 0; q * TileHeight + TileHeight < height; q++) begin
+      for (int r = 0; r < 4; r++) begin
+        int y = q * TileHeight + TileHeight - 4 + r;
+        for (int x = 0; x < width; x++) begin
+          afl_addr_t address = afl_addr_t'(cfg.apron_addr + (4 * (q % 2) + r) * cfg.apron_pitch +
+                                           8 * x);
+          bit [63:0] value = {
+            16'd0, 16'(current[y][x][2]), 16'(current[y][x][1]), 16'(current[y][x][0])
+          };
+          for (int i = 0; i < 8; i++) begin
+            afl_addr_t byte_address = afl_addr_t'(address + i);
+            written[byte_address] = value[8*i+:8];
+            if (counts.exists(byte_address)) counts[byte_address]++;
+            else counts[byte_address] = 1;
+          end
+        end
+      end
+    end
+  endfunction
+
+endclass
