@@ -22,6 +22,7 @@ package afl_tests_pkg;
   `include "afl_scale_tests.svh"
   `include "afl_warp_tests.svh"
   `include "afl_tnr_tests.svh"
+  `include "afl_tnr_model_tests.svh"
   `include "afl_yuv_smoke_tests.svh"
 `endif
 
@@ -36,6 +37,8 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_tnr_abort_errors_test)
     `AFL_ADD_TEST(afl_tnr_reset_test)
     `AFL_ADD_TEST(afl_tnr_config_test)
+    `AFL_ADD_TEST(afl_tnr_model_chain_test)
+    `AFL_ADD_TEST(afl_tnr_model_transpose_test)
     `AFL_ADD_TEST(afl_blit_1layer_test)
     `AFL_ADD_TEST(afl_blit_layers_test)
     `AFL_ADD_TEST(afl_blit_subframe_test)

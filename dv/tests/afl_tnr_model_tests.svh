@@ -1,0 +1,168 @@
+// TNR against the model: chained frames with random settings
+
+virtual class afl_tnr_model_test extends afl_vpp_test;
+
+  afl_ref_tnr tnr_model = new();
+  bit [7:0] last_source[];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // Source of the next frame: the last one with small noise and a few moved pixels
+  function void correlate_source(afl_job job);
+    afl_slot_cfg slot = job.slots[0];
+    longint unsigned size = longint'(slot.plane_pitch[0]) * slot.plane_rows(0);
+    if (last_source.size() == size) begin
+      for (longint unsigned i = 0; i < size; i++) begin
+        int value = last_source[i] + $urandom_range(0, 12) - 6;
+        if ($urandom_range(0, 15) == 0) value = $urandom_range(0, 255);
+        last_source[i] = 8'(afl_ref_tnr::clip(value, 0, 255));
+        sb.image.poke(afl_addr_t'(slot.plane_addr[0] + i), last_source[i]);
+      end
+    end else begin
+      last_source = new[size];
+      for (longint unsigned i = 0; i < size; i++)
+      last_source[i] = sb.image.read(afl_addr_t'(slot.plane_addr[0] + i));
+    end
+  endfunction
+
+  function void place_tnr(afl_job job, afl_tnr_cfg cfg);
+    bit [7:0] descriptor[];
+    int unsigned width = job.out_width;
+    int unsigned height = job.out_height;
+    cfg.out_addr = heap.alloc(longint'(cfg.pitch) * height);
+    cfg.alpha_addr = heap.alloc(longint'(cfg.alpha_pitch) * height);
+    job.pack(descriptor);
+    cfg.pack(descriptor);
+    foreach (descriptor[i]) sb.image.poke(afl_addr_t'(job.desc_addr + i), descriptor[i]);
+
+    env.mem.add_guard("tnr previous frame", cfg.prev_addr, longint'(cfg.pitch) * height,
+                      AFL_ACCESS_READ);
+    env.mem.add_guard("tnr previous alpha", cfg.prev_alpha_addr,
+                      longint'(cfg.alpha_pitch) * height, AFL_ACCESS_READ);
+    env.mem.add_guard("tnr apron", cfg.apron_addr, 8 * longint'(cfg.apron_pitch));
+    for (int unsigned y = 0; y < height; y++) begin
+      env.mem.add_guard("tnr frame row", afl_addr_t'(cfg.out_addr + longint'(y) * cfg.pitch),
+                        4 * width, AFL_ACCESS_WRITE);
+      env.mem.add_guard("tnr alpha row",
+                        afl_addr_t'(cfg.alpha_addr + longint'(y) * cfg.alpha_pitch), 2 * width,
+                        AFL_ACCESS_WRITE);
+    end
+    afl_log::info(name, {job.name, ": TNR ", cfg.describe()});
+  endfunction
+
+  // Output, TNR frame, alpha and apron of a completed job
+  function void expect_frame(afl_job job, afl_tnr_cfg cfg);
+    afl_byte_map_t written;
+    int unsigned counts[afl_addr_t];
+    afl_addr_t address;
+    sb.model.keep_composed = 1'b1;
+    sb.model.composed.delete();
+    sb.expect_job(job);
+    sb.model.keep_composed = 1'b0;
+
+    tnr_model.width = job.out_width;
+    tnr_model.height = job.out_height;
+    tnr_model.current = new[job.out_height];
+    for (int y = 0; y < job.out_height; y++) begin
+      tnr_model.current[y] = new[job.out_width];
+      for (int x = 0; x < job.out_width; x++)
+      for (int c = 0; c < 3; c++)
+      tnr_model.current[y][x][c] = afl_ref_tnr::to_code(sb.model.composed[y*65536+x][c]);
+    end
+    tnr_model.run(cfg, sb.image, written);
+    tnr_model.apron(cfg, written, counts);
+    if (written.first(address)) begin
+      do begin
+        sb.image.expected[address] = written[address];
+        sb.image.expected_writes[address] = counts.exists(address) ? counts[address] : 1;
+      end while (written.next(
+          address
+      ));
+    end
+  endfunction
+
+  task run_chain(string label, int unsigned width, int unsigned height, int unsigned frames,
+                 bit transpose);
+    afl_tnr_cfg previous;
+    afl_addr_t apron_addr;
+    last_source.delete();
+    for (int unsigned frame = 0; frame < frames; frame++) begin
+      afl_job job = new_job($sformatf("%s frame %0d", label, frame));
+      afl_tnr_cfg cfg = new();
+      if (transpose) begin
+        job.out_width  = width;
+        job.out_height = height;
+        job.out_format = FMT_A8R8G8B8;
+        job.set_target(0, 0, width, height);
+        job.make_layer(0, FMT_A8R8G8B8, height, width, 0, 0, 0, 0, width, height);
+        job.slots[0].src_right = height << 16;
+        job.slots[0].src_bottom = width << 16;
+        job.slots[0].transpose = 1'b1;
+        job.slots[0].flip_x = frame[0];
+        job.slots[0].flip_y = frame[1];
+        job.tag = $urandom();
+      end else begin
+        job.make_copy(width, height);
+      end
+      env.mem.clear_guards();
+      prepare(job);
+      correlate_source(job);
+
+      // settings, with the format and pitches of the chain
+      cfg.randomize_settings();
+      if (previous == null) begin
+        cfg.pitch = (4 * width + 31) / 32 * 32 + 32 * $urandom_range(0, 1);
+        cfg.alpha_pitch = (2 * width + 31) / 32 * 32 + 32 * $urandom_range(0, 1);
+        cfg.apron_pitch = (8 * width + 31) / 32 * 32;
+        apron_addr = heap.alloc(8 * longint'(cfg.apron_pitch));
+        cfg.prev_addr = heap.alloc(longint'(cfg.pitch) * height);
+        cfg.prev_alpha_addr = heap.alloc(longint'(cfg.alpha_pitch) * height);
+        sb.image.fill_random(cfg.prev_addr, longint'(cfg.pitch) * height);
+        sb.image.fill_random(cfg.prev_alpha_addr, longint'(cfg.alpha_pitch) * height);
+      end else begin
+        cfg.format = previous.format;
+        cfg.pitch = previous.pitch;
+        cfg.alpha_pitch = previous.alpha_pitch;
+        cfg.apron_pitch = previous.apron_pitch;
+        cfg.prev_addr = previous.out_addr;
+        cfg.prev_alpha_addr = previous.alpha_addr;
+      end
+      cfg.apron_addr = apron_addr;
+      place_tnr(job, cfg);
+
+      ring(job);
+      check_report(job, END_DONE);
+      env.mem.wait_idle(10000);
+      expect_frame(job, cfg);
+      check_irq(IRQ_DONE);
+      sb.check(job.name);
+      previous = cfg;
+    end
+  endtask
+
+endclass
+
+// Chains of frames on a one-tile-row frame and one with partial tiles
+class afl_tnr_model_chain_test extends afl_tnr_model_test;
+  function new();
+    super.new("tnr_model_chain");
+  endfunction
+
+  virtual task run();
+    run_chain("tnr 96x64", 96, 64, 3, 1'b0);
+    run_chain("tnr 130x70", 130, 70, 3, 1'b0);
+  endtask
+endclass
+
+// A chain through a slot transpose with a different flip each frame
+class afl_tnr_model_transpose_test extends afl_tnr_model_test;
+  function new();
+    super.new("tnr_model_transpose");
+  endfunction
+
+  virtual task run();
+    run_chain("tnr transposed 96x72", 96, 72, 4, 1'b1);
+  endtask
+endclass
