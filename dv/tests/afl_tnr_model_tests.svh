@@ -9,11 +9,43 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     super.new(name);
   endfunction
 
+  // The specification's worked values
+  function void check_examples();
+    int e;
+    longint r1 = afl_ref_tnr::reciprocal(1, e);
+    longint lone = (65535 * r1 + (64'sd1 << 23)) >> 24;
+    if (afl_ref_tnr::to_code(16'h3800) != 32768 || afl_ref_tnr::to_code(16'h3C00) != 65535 ||
+        afl_ref_tnr::to_code(16'hB800) != 0 || afl_ref_tnr::to_code(16'h7E00) != 0)
+      afl_log::error(name, "TNR model: FP16 to code differs from the specification");
+    if (r1 != 16776961 || e != 0 || lone != 65534)
+      afl_log::error(name, $sformatf(
+                     "TNR model: reciprocal of 1 gives %0d and a lone 65535 gives %0d", r1, lone));
+  endfunction
+
+  // Mostly [0, 1.25), some negative, now and then Inf or NaN
+  static function bit [15:0] random_half();
+    bit [15:0] half = {1'b0, 5'($urandom_range(9, 15)), 10'($urandom())};
+    if ($urandom_range(0, 7) == 0) half[15] = 1'b1;
+    if ($urandom_range(0, 63) == 0) half[14:10] = 5'd31;
+    return half;
+  endfunction
+
   // Source of the next frame: the last one with small noise and a few moved pixels
   function void correlate_source(afl_job job);
     afl_slot_cfg slot = job.slots[0];
     longint unsigned size = longint'(slot.plane_pitch[0]) * slot.plane_rows(0);
-    if (last_source.size() == size) begin
+    if (slot.format == FMT_RGBA16F) begin
+      bit fresh = last_source.size() != size;
+      if (fresh) last_source = new[size];
+      for (longint unsigned i = 0; i < size; i += 2) begin
+        bit [15:0] half = {last_source[i+1], last_source[i]};
+        if (fresh || $urandom_range(0, 7) == 0) half = random_half();
+        else half[5:0] = 6'($urandom());
+        {last_source[i+1], last_source[i]} = half;
+        sb.image.poke(afl_addr_t'(slot.plane_addr[0] + i), half[7:0]);
+        sb.image.poke(afl_addr_t'(slot.plane_addr[0] + i + 1), half[15:8]);
+      end
+    end else if (last_source.size() == size) begin
       for (longint unsigned i = 0; i < size; i++) begin
         int value = last_source[i] + $urandom_range(0, 12) - 6;
         if ($urandom_range(0, 15) == 0) value = $urandom_range(0, 255);
@@ -84,9 +116,10 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
   endfunction
 
   task run_chain(string label, int unsigned width, int unsigned height, int unsigned frames,
-                 bit transpose);
+                 bit transpose, bit [9:0] format = FMT_A8R8G8B8);
     afl_tnr_cfg previous;
     afl_addr_t apron_addr;
+    check_examples();
     last_source.delete();
     for (int unsigned frame = 0; frame < frames; frame++) begin
       afl_job job = new_job($sformatf("%s frame %0d", label, frame));
@@ -104,7 +137,7 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
         job.slots[0].flip_y = frame[1];
         job.tag = $urandom();
       end else begin
-        job.make_copy(width, height);
+        job.make_copy(width, height, format);
       end
       env.mem.clear_guards();
       prepare(job);
@@ -137,6 +170,7 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
       env.mem.wait_idle(10000);
       expect_frame(job, cfg);
       check_irq(IRQ_DONE);
+      check_warn_clear();
       sb.check(job.name);
       previous = cfg;
     end
@@ -153,6 +187,7 @@ class afl_tnr_model_chain_test extends afl_tnr_model_test;
   virtual task run();
     run_chain("tnr 96x64", 96, 64, 3, 1'b0);
     run_chain("tnr 130x70", 130, 70, 3, 1'b0);
+    run_chain("tnr 96x40 FP16", 96, 40, 2, 1'b0, FMT_RGBA16F);
   endtask
 endclass
 
