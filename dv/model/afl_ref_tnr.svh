@@ -44,7 +44,13 @@ class afl_tnr_cfg;
 
   function void randomize_settings();
     bit [2:0] sources[3] = '{3'd0, 3'd2, 3'd3};
-    bit [9:0] formats[5] = '{FMT_A8B8G8R8, FMT_A8R8G8B8, FMT_B8G8R8A8, FMT_R8G8B8A8, FMT_A2R10G10B10};
+    bit [9:0] formats[5] = '{
+        FMT_A8B8G8R8,
+        FMT_A8R8G8B8,
+        FMT_B8G8R8A8,
+        FMT_R8G8B8A8,
+        FMT_A2R10G10B10
+    };
     alpha_blend = $urandom_range(0, 3) != 0;
     beta_blend = $urandom_range(0, 3) != 0;
     range_en = $urandom_range(0, 1);
@@ -109,8 +115,8 @@ class afl_tnr_cfg;
     afl_job::put(descriptor, D_TNR_BETACALCSTEP, D_TNR_BETACALCSTEP_LSB, 11, beta_step);
     afl_job::put(descriptor, D_TNR_BILATERALRANGELUMASHIFT, D_TNR_BILATERALRANGELUMASHIFT_LSB, 4,
                  luma_shift);
-    afl_job::put(descriptor, D_TNR_BILATERALRANGECHROMASHIFT,
-                 D_TNR_BILATERALRANGECHROMASHIFT_LSB, 4, chroma_shift);
+    afl_job::put(descriptor, D_TNR_BILATERALRANGECHROMASHIFT, D_TNR_BILATERALRANGECHROMASHIFT_LSB,
+                 4, chroma_shift);
     foreach (domain[i])
     afl_job::put(descriptor, D_TNR_BILATERALDOMAINCOEFFTABLE + i, 0, 8, domain[i]);
     foreach (lut[i]) afl_job::put(descriptor, D_TNR_ALPHALUTVALUE + 2 * i, 0, 16, lut[i]);
@@ -132,10 +138,34 @@ class afl_tnr_cfg;
   function string describe();
     return $sformatf(
         "format %0d pad %0d round %0d src %0d blends %0d%0d range %0d domain %0d restrict %0d clip %0d rounds %0d%0d wL %0d mult %0d cap %0d iir %0d luma [%0d, %0d] chroma [%0d, %0d] beta %0d..%0d x1 %0d x2 %0d step %0d shifts %0d %0d",
-        format, pad_mode, round_mode, src_sel, alpha_blend, beta_blend, range_en, domain_en,
-        temp_restrict, alpha_clip, alpha_round, beta_round, weight_luma, multiplier, inc_cap,
-        scale_iir, min_luma, max_luma, min_chroma, max_chroma, beta_min, beta_max, beta_x1,
-        beta_x2, beta_step, luma_shift, chroma_shift);
+        format,
+        pad_mode,
+        round_mode,
+        src_sel,
+        alpha_blend,
+        beta_blend,
+        range_en,
+        domain_en,
+        temp_restrict,
+        alpha_clip,
+        alpha_round,
+        beta_round,
+        weight_luma,
+        multiplier,
+        inc_cap,
+        scale_iir,
+        min_luma,
+        max_luma,
+        min_chroma,
+        max_chroma,
+        beta_min,
+        beta_max,
+        beta_x1,
+        beta_x2,
+        beta_step,
+        luma_shift,
+        chroma_shift
+    );
   endfunction
 endclass
 
@@ -194,11 +224,11 @@ class afl_ref_tnr;
     longint d;
     e = 0;
     while ((weight_sum >> (e + 1)) != 0) e++;
-    n = longint'(weight_sum) << (12 - e);
-    i = (n >> 5) % 128;
-    b = 257 + 2 * i;
+    n  = longint'(weight_sum) << (12 - e);
+    i  = (n >> 5) % 128;
+    b  = 257 + 2 * i;
     r0 = ((64'sd1 << 25) + b) / (2 * b);
-    d = (64'sd1 << 29) - n * r0;
+    d  = (64'sd1 << 29) - n * r0;
     return (r0 * (d >>> 10)) >>> 10;
   endfunction
 
@@ -220,8 +250,8 @@ class afl_ref_tnr;
           previous[y][x][2] = afl_ref_model::widen(word[9:0], 10, replicate);
         end else begin
           for (int c = 0; c < 3; c++)
-          previous[y][x][c] = afl_ref_model::widen(word[8*argb8_lane(cfg.format, c)+:8], 8,
-                                                   replicate);
+          previous[y][x][c] =
+              afl_ref_model::widen(word[8*argb8_lane(cfg.format, c)+:8], 8, replicate);
         end
         previous_alpha[y][x] = {image.read(afl_addr_t'(alpha + 1)), image.read(alpha)} & 16'h07FF;
       end
@@ -229,11 +259,11 @@ class afl_ref_tnr;
   endfunction
 
   function int cur(int x, int y, int c);
-    return current[clip(y, 0, height - 1)][clip(x, 0, width - 1)][c];
+    return current[clip(y, 0, height-1)][clip(x, 0, width-1)][c];
   endfunction
 
   function int prev(int x, int y, int c);
-    return previous[clip(y, 0, height - 1)][clip(x, 0, width - 1)][c];
+    return previous[clip(y, 0, height-1)][clip(x, 0, width-1)][c];
   endfunction
 
   function int bilateral(afl_tnr_cfg cfg, int x, int y, int c);
@@ -264,7 +294,7 @@ class afl_ref_tnr;
       end
     end
     if (weight_sum == 0) return centre;
-    r1 = reciprocal(int'(weight_sum), e);
+    r1  = reciprocal(int'(weight_sum), e);
     sum = (sum * r1 + (64'sd1 << (23 + e))) >> (24 + e);
     return sum > 65535 ? 65535 : int'(sum);
   endfunction
@@ -297,8 +327,13 @@ class afl_ref_tnr;
     if (alpha >= int'(cfg.beta_x1)) beta = cfg.beta_max > 1024 ? 1024 : cfg.beta_max;
     else if (alpha <= int'(cfg.beta_x2)) beta = cfg.beta_min > 1024 ? 1024 : cfg.beta_min;
     else
-      beta = clip(int'(cfg.beta_max) - int'(round_shift(
-                  longint'(int'(cfg.beta_x1) - alpha) * cfg.beta_step, 5, beta_rule)), 0, 1024);
+      beta = clip(
+          int'(cfg.beta_max) - int'(round_shift(
+              longint'(int'(cfg.beta_x1) - alpha) * cfg.beta_step, 5, beta_rule
+          )),
+          0,
+          1024
+      );
   endfunction
 
   // Adds the TNR frame and alpha bytes to `written`
@@ -333,7 +368,7 @@ class afl_ref_tnr;
           end
         end
         sad = (sad * cfg.multiplier) >> 8;
-        m = sad > 4095 ? 4095 : int'(sad);
+        m   = sad > 4095 ? 4095 : int'(sad);
 
         // chroma, then luma
         alpha_beta(cfg, m, x, y, 1'b0, alpha[0], beta[0], unused);
@@ -347,11 +382,13 @@ class afl_ref_tnr;
           int o;
           if (cfg.beta_blend)
             s = centre + int'(round_shift(
-                longint'(beta[luma]) * (bilateral(cfg, x, y, c) - centre), 10, spatial_rule));
+                longint'(beta[luma]) * (bilateral(cfg, x, y, c) - centre), 10, spatial_rule
+            ));
           o = s;
           if (cfg.alpha_blend)
             o = s + int'(round_shift(
-                longint'(alpha[luma]) * (previous[y][x][c] - s), 10, blend_rule));
+                longint'(alpha[luma]) * (previous[y][x][c] - s), 10, blend_rule
+            ));
           o = clip(o, 0, 65535);
           if (cfg.round_mode == 2'd0) codes[c] = int'(longint'(o) * ((1 << bits) - 1) / 65535);
           else codes[c] = int'((2 * longint'(o) * ((1 << bits) - 1) + 65535) / 131070);

@@ -14,8 +14,15 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     int e;
     longint r1 = afl_ref_tnr::reciprocal(1, e);
     longint lone = (65535 * r1 + (64'sd1 << 23)) >> 24;
-    if (afl_ref_tnr::to_code(16'h3800) != 32768 || afl_ref_tnr::to_code(16'h3C00) != 65535 ||
-        afl_ref_tnr::to_code(16'hB800) != 0 || afl_ref_tnr::to_code(16'h7E00) != 0)
+    if (afl_ref_tnr::to_code(
+            16'h3800
+        ) != 32768 || afl_ref_tnr::to_code(
+            16'h3C00
+        ) != 65535 || afl_ref_tnr::to_code(
+            16'hB800
+        ) != 0 || afl_ref_tnr::to_code(
+            16'h7E00
+        ) != 0)
       afl_log::error(name, "TNR model: FP16 to code differs from the specification");
     if (r1 != 16776961 || e != 0 || lone != 65534)
       afl_log::error(name, $sformatf(
@@ -63,7 +70,7 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     bit [7:0] descriptor[];
     int unsigned width = job.out_width;
     int unsigned height = job.out_height;
-    cfg.out_addr = heap.alloc(longint'(cfg.pitch) * height);
+    cfg.out_addr   = heap.alloc(longint'(cfg.pitch) * height);
     cfg.alpha_addr = heap.alloc(longint'(cfg.alpha_pitch) * height);
     job.pack(descriptor);
     cfg.pack(descriptor);
@@ -71,8 +78,8 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
 
     env.mem.add_guard("tnr previous frame", cfg.prev_addr, longint'(cfg.pitch) * height,
                       AFL_ACCESS_READ);
-    env.mem.add_guard("tnr previous alpha", cfg.prev_alpha_addr,
-                      longint'(cfg.alpha_pitch) * height, AFL_ACCESS_READ);
+    env.mem.add_guard("tnr previous alpha", cfg.prev_alpha_addr, longint'(cfg.alpha_pitch) * height,
+                      AFL_ACCESS_READ);
     env.mem.add_guard("tnr apron", cfg.apron_addr, 8 * longint'(cfg.apron_pitch));
     for (int unsigned y = 0; y < height; y++) begin
       env.mem.add_guard("tnr frame row", afl_addr_t'(cfg.out_addr + longint'(y) * cfg.pitch),
@@ -118,7 +125,7 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
   task run_chain(string label, int unsigned width, int unsigned height, int unsigned frames,
                  bit transpose, bit [9:0] format = FMT_A8R8G8B8);
     afl_tnr_cfg previous;
-    afl_addr_t apron_addr;
+    afl_addr_t  apron_addr;
     check_examples();
     last_source.delete();
     for (int unsigned frame = 0; frame < frames; frame++) begin
@@ -178,7 +185,7 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
 
 endclass
 
-// Chains of frames on a one-tile-row frame and one with partial tiles
+// Chains of frames with partial tiles, FP16 specials and an apron band written twice
 class afl_tnr_model_chain_test extends afl_tnr_model_test;
   function new();
     super.new("tnr_model_chain");
@@ -188,6 +195,7 @@ class afl_tnr_model_chain_test extends afl_tnr_model_test;
     run_chain("tnr 96x64", 96, 64, 3, 1'b0);
     run_chain("tnr 130x70", 130, 70, 3, 1'b0);
     run_chain("tnr 96x40 FP16", 96, 40, 2, 1'b0, FMT_RGBA16F);
+    run_chain("tnr 200x100", 200, 100, 2, 1'b0);
   endtask
 endclass
 
