@@ -363,10 +363,12 @@ endclass
 // Warp rates on 512x256 under 200 cycles of latency: an affine warp with a small rotation, then
 // the mesh at spacings 1, 4 and 16. The mesh of a pass is read ahead, so at spacing 4 and above a
 // mesh warp must keep within 10 % of the same warp by matrix, which reads nothing but pixels.
+// Without R stalls each spacing must reach 90 % of the rate that the specification states.
 class afl_perf_warp_test extends afl_warp_test;
   localparam int unsigned WIDTH = 512;
   localparam int unsigned HEIGHT = 256;
   localparam real MESH_SHARE = 0.9;
+  localparam real STATED_MESH_RATE[3] = '{2.31, 3.97, 3.97};
 
   function new();
     super.new("perf_warp");
@@ -417,6 +419,24 @@ class afl_perf_warp_test extends afl_warp_test;
                        100.0 * MESH_SHARE,
                        matrix_rate
                        ));
+    end
+
+    // the case of the specification's mesh table: no R stalls, no other reads
+    env.mem.rvalid_hold_pct = 0;
+    foreach (spacings[i]) begin
+      job = warp_frame($sformatf("mesh spacing %0d, no stalls", 1 << spacings[i]), GEO_MESH,
+                       spacings[i]);
+      prepare(job);
+      timed_job(job, "warp_mesh", cycles);
+      rate = real'(WIDTH * HEIGHT) / real'(cycles);
+      env.perf.report($sformatf("warp_mesh_spacing_%0d_no_stall_pixels_per_clock", 1 << spacings[i]
+                      ), rate);
+      afl_log::check(rate >= MESH_SHARE * STATED_MESH_RATE[i], name, $sformatf(
+                     "mesh spacing %0d without stalls: %0.3f pixels per clock, the specification states %0.2f",
+                     1 << spacings[i],
+                     rate,
+                     STATED_MESH_RATE[i]
+                     ));
     end
   endtask
 endclass
