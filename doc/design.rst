@@ -113,7 +113,9 @@ Perspective and affine
 ``afl_geom_persp`` evaluates the three matrix rows exactly, once per quad.
 Each 32-bit coefficient times the 18-bit half-pixel coordinate is split into
 two 16x18 products, so a quad needs twelve of them, and the other lanes add
-multiples of twice the X coefficient. Each lane then has its own divide in
+multiples of twice the X coefficient. The four terms of a lane meet in two
+carry-save stages and one add split into halves over two clocks, because a
+49-bit carry chain does not fit a clock. Each lane then has its own divide in
 ``afl_geom_persp_lane``. ``afl_recip`` finds W's leading one, looks up a
 13-bit seed in a 512-entry table (``afl_recip_seed``, a constant table
 written by ``sw/recip_seed.py``) and does one Newton step with two 12x13 and
@@ -121,7 +123,7 @@ two 13x14 products. U and V are shifted by the exponent, saturated to 33
 bits and multiplied by the 24-bit reciprocal in four 17x12 partial products
 each. An affine slot takes the same path with the exponent forced to 31,
 which is the plain shift by 9 of the specification, and skips the multiply.
-The whole position path is 20 clocks deep and takes a quad every clock, so
+The whole position path is 22 clocks deep and takes a quad every clock, so
 perspective and affine run at four pixels per clock.
 
 The Newton step leaves a relative error of about 2^-20 in the reciprocal, so

@@ -33,6 +33,8 @@ module afl_geom_mesh
 
   localparam int unsigned BankDepth = MESH_SLOTS / 2 * (MESH_ROW_WORDS / 2 + 1);
   localparam int unsigned DiffW = PointW + 1;
+  localparam int unsigned HalfW = PointW / 2;
+  localparam int unsigned HighW = DiffW - HalfW;
   localparam int unsigned WeightW = MESH_WEIGHT_W + 1;
   localparam int unsigned HorizW = PointW + 10;
   localparam int unsigned VertW = HorizW + 1;
@@ -199,10 +201,12 @@ module afl_geom_mesh
 
   // Stage 3: each lane's four points, x and y
   typedef struct packed {
-    point_t p00;
-    point_t p10;
-    point_t p01;
-    point_t p11;
+    point_t         p00;
+    point_t         p10;
+    point_t         p01;
+    point_t         p11;
+    logic [HalfW:0] low0;  // low halves of p10 - p00, bit 16 the borrow
+    logic [HalfW:0] low1;
   } corners_t;
 
   logic [1:0][2*AXI_DW-1:0] rows_2;
@@ -227,13 +231,24 @@ module afl_geom_mesh
         for (int axis = 0; axis < 2; axis++) begin
           int unsigned left;
           int unsigned right;
+          point_t p00;
+          point_t p10;
+          point_t p01;
+          point_t p11;
           left  = 2 * int'(step_2.lane[lane].column) + axis;
           // Points at weight zero may not have been read, so the near ones stand in
           right = step_2.lane[lane].weight == '0 ? left : left + 2;
-          corners_3[lane][axis].p00 <= rows_2[0][PointW*left+:PointW];
-          corners_3[lane][axis].p10 <= rows_2[0][PointW*right+:PointW];
-          corners_3[lane][axis].p01 <= rows_2[step_2.weight!='0][PointW*left+:PointW];
-          corners_3[lane][axis].p11 <= rows_2[step_2.weight!='0][PointW*right+:PointW];
+          p00   = rows_2[0][PointW*left+:PointW];
+          p10   = rows_2[0][PointW*right+:PointW];
+          p01   = rows_2[step_2.weight!='0][PointW*left+:PointW];
+          p11   = rows_2[step_2.weight!='0][PointW*right+:PointW];
+          corners_3[lane][axis].p00  <= p00;
+          corners_3[lane][axis].p10  <= p10;
+          corners_3[lane][axis].p01  <= p01;
+          corners_3[lane][axis].p11  <= p11;
+          // The differences are split over two stages to keep each carry chain short
+          corners_3[lane][axis].low0 <= {1'b0, p10[HalfW-1:0]} - {1'b0, p00[HalfW-1:0]};
+          corners_3[lane][axis].low1 <= {1'b0, p11[HalfW-1:0]} - {1'b0, p01[HalfW-1:0]};
         end
       end
     end
@@ -313,8 +328,22 @@ module afl_geom_mesh
           c = corners_3[lane][axis];
           diff_4[lane][axis].p00 <= c.p00;
           diff_4[lane][axis].p01 <= c.p01;
-          diff_4[lane][axis].d0 <= DiffW'(c.p10) - DiffW'(c.p00);
-          diff_4[lane][axis].d1 <= DiffW'(c.p11) - DiffW'(c.p01);
+          diff_4[lane][axis].d0 <= {
+            HighW'($signed(
+                c.p10[PointW-1:HalfW]
+            )) - HighW'($signed(
+                c.p00[PointW-1:HalfW]
+            )) - HighW'(c.low0[HalfW]),
+            c.low0[HalfW-1:0]
+          };
+          diff_4[lane][axis].d1 <= {
+            HighW'($signed(
+                c.p11[PointW-1:HalfW]
+            )) - HighW'($signed(
+                c.p01[PointW-1:HalfW]
+            )) - HighW'(c.low1[HalfW]),
+            c.low1[HalfW-1:0]
+          };
 
           prod_5[lane][axis].p00 <= diff_4[lane][axis].p00;
           prod_5[lane][axis].p01 <= diff_4[lane][axis].p01;

@@ -108,35 +108,88 @@ module afl_geom_persp
     end
   end
 
-  // Stage 4: lane 0 without the constant, constant per lane
-  term_t [Rows-1:0] base_4;
-  term_t [Rows-1:0][PPC-1:0] offset_4;
+  // Stages 4 to 7: U, V and W per lane. The four terms meet in two carry-save
+  // stages, and the one carry chain is split in halves, because a 49-bit add
+  // does not fit a clock.
+  localparam int unsigned LowW = PERSP_W / 2;
+  localparam int unsigned HighW = PERSP_W - LowW;
+
+  typedef struct packed {
+    term_t sum;
+    term_t carry;
+  } saved_t;
+
+  function automatic saved_t compress(input term_t a, input term_t b, input term_t c);
+    saved_t r;
+    r.sum   = a ^ b ^ c;
+    r.carry = ((a & b) | (a & c) | (b & c)) <<< 1;
+    return r;
+  endfunction
+
+  saved_t [Rows-1:0] base_4;
+  term_t [Rows-1:0][PPC-1:0] step_4;
   logic affine_4;
 
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int row = 0; row < Rows; row++) begin
-        base_4[row] <= x_term_3[row] + y_term_3[row];
-        for (int lane = 0; lane < PPC; lane++) begin
-          offset_4[row][lane] <= constant_3[row] + lane_step_3[row][lane];
-        end
+        base_4[row] <= compress(x_term_3[row], y_term_3[row], constant_3[row]);
       end
+      step_4   <= lane_step_3;
       affine_4 <= affine_3;
     end
   end
 
-  // Stage 5: U, V and W per lane
-  term_t [Rows-1:0][PPC-1:0] value_5;
+  saved_t [Rows-1:0][PPC-1:0] saved_5;
   logic affine_5;
 
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int row = 0; row < Rows; row++) begin
         for (int lane = 0; lane < PPC; lane++) begin
-          value_5[row][lane] <= base_4[row] + offset_4[row][lane];
+          saved_5[row][lane] <= compress(base_4[row].sum, base_4[row].carry, step_4[row][lane]);
         end
       end
       affine_5 <= affine_4;
+    end
+  end
+
+  logic [Rows-1:0][PPC-1:0][LowW:0] low_6;
+  logic [Rows-1:0][PPC-1:0][HighW-1:0] high_sum_6;
+  logic [Rows-1:0][PPC-1:0][HighW-1:0] high_carry_6;
+  logic affine_6;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      for (int row = 0; row < Rows; row++) begin
+        for (int lane = 0; lane < PPC; lane++) begin
+          term_t sum;
+          term_t carry;
+          sum   = saved_5[row][lane].sum;
+          carry = saved_5[row][lane].carry;
+          low_6[row][lane] <= (LowW + 1)'(sum[LowW-1:0]) + (LowW + 1)'(carry[LowW-1:0]);
+          high_sum_6[row][lane] <= sum[PERSP_W-1:LowW];
+          high_carry_6[row][lane] <= carry[PERSP_W-1:LowW];
+        end
+      end
+      affine_6 <= affine_5;
+    end
+  end
+
+  term_t [Rows-1:0][PPC-1:0] value_7;
+  logic affine_7;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      for (int row = 0; row < Rows; row++) begin
+        for (int lane = 0; lane < PPC; lane++) begin
+          value_7[row][lane] <= {
+            high_sum_6[row][lane] + high_carry_6[row][lane] + HighW'(low_6[row][lane][LowW]),
+            low_6[row][lane][LowW-1:0]
+          };
+        end
+      end
+      affine_7 <= affine_6;
     end
   end
 
@@ -145,10 +198,10 @@ module afl_geom_persp
     afl_geom_persp_lane u_lane (
         .clk    (clk),
         .enable (enable),
-        .affine (affine_5),
-        .u      (value_5[0][lane]),
-        .v      (value_5[1][lane]),
-        .w      (value_5[2][lane]),
+        .affine (affine_7),
+        .u      (value_7[0][lane]),
+        .v      (value_7[1][lane]),
+        .w      (value_7[2][lane]),
         .pu     (pu[lane]),
         .pv     (pv[lane]),
         .invalid(invalid[lane])

@@ -6,7 +6,7 @@ package afl_geom_pkg;
   // Perspective: exact U, V and W, projected positions (S16.16) and latency
   localparam int unsigned PERSP_W = 49;
   localparam int unsigned PROJ_W = 33;
-  localparam int unsigned PERSP_LATENCY = 20;
+  localparam int unsigned PERSP_LATENCY = 22;
 
   // Mesh: point indices, row slots of the point buffer, map and interpolation latencies
   localparam int unsigned MESH_INDEX_W = COORD_W;
