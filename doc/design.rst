@@ -163,7 +163,8 @@ At spacing 1 the reads are what limits the walk, because the mesh client has
 16 tags of at most eight words each in flight, and with 200 clocks of latency
 ``tb_afl_geom_warp`` measures 2.31 pixels per clock there and 3.97 at
 spacings 4 and 16, where no pass waits on the mesh at its start.
-The interpolation reads the banks, picks each lane's four points and computes
+The interpolation reads the banks, picks each lane's four points (and the low
+halves of their differences, so that no carry chain spans 33 bits) and computes
 the bilinear sum exactly in seven stages with three small multiplies (33x8,
 33x8, 43x8) per lane and axis, then floors it to 2^-16.
 
