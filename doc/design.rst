@@ -113,7 +113,9 @@ Perspective and affine
 ``afl_geom_persp`` evaluates the three matrix rows exactly, once per quad.
 Each 32-bit coefficient times the 18-bit half-pixel coordinate is split into
 two 16x18 products, so a quad needs twelve of them, and the other lanes add
-multiples of twice the X coefficient. Each lane then has its own divide in
+multiples of twice the X coefficient. The four terms of a lane meet in two
+carry-save stages and one add split into halves over two clocks, because a
+49-bit carry chain does not fit a clock. Each lane then has its own divide in
 ``afl_geom_persp_lane``. ``afl_recip`` finds W's leading one, looks up a
 13-bit seed in a 512-entry table (``afl_recip_seed``, a constant table
 written by ``sw/recip_seed.py``) and does one Newton step with two 12x13 and
@@ -121,7 +123,7 @@ two 13x14 products. U and V are shifted by the exponent, saturated to 33
 bits and multiplied by the 24-bit reciprocal in four 17x12 partial products
 each. An affine slot takes the same path with the exponent forced to 31,
 which is the plain shift by 9 of the specification, and skips the multiply.
-The whole position path is 20 clocks deep and takes a quad every clock, so
+The whole position path is 22 clocks deep and takes a quad every clock, so
 perspective and affine run at four pixels per clock.
 
 The Newton step leaves a relative error of about 2^-20 in the reciprocal, so
@@ -161,7 +163,8 @@ At spacing 1 the reads are what limits the walk, because the mesh client has
 16 tags of at most eight words each in flight, and with 200 clocks of latency
 ``tb_afl_geom_warp`` measures 2.31 pixels per clock there and 3.97 at
 spacings 4 and 16, where no pass waits on the mesh at its start.
-The interpolation reads the banks, picks each lane's four points and computes
+The interpolation reads the banks, picks each lane's four points (and the low
+halves of their differences, so that no carry chain spans 33 bits) and computes
 the bilinear sum exactly in seven stages with three small multiplies (33x8,
 33x8, 43x8) per lane and axis, then floors it to 2^-16.
 
