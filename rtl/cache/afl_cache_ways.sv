@@ -16,6 +16,7 @@ module afl_cache_ways
 
   localparam int unsigned StreamW = $clog2(NUM_SLOTS * PLANES + 1);
   localparam int unsigned CountW = $clog2(CACHE_WAYS + 1);
+  localparam int unsigned ProductW = 2 * CountW + StreamW;
 
   typedef enum logic [1:0] {
     IDLE,
@@ -29,6 +30,7 @@ module afl_cache_ways
   logic [SHAPES-1:0][StreamW-1:0] streams_q;
   logic [SHAPES-1:0][CountW-1:0] ways_q;
   logic [CountW-1:0] spare_q;
+  logic [SHAPES-1:0] wins;
   logic [1:0] best;
   logic any_stream;
 
@@ -43,20 +45,29 @@ module afl_cache_ways
     end
   end
 
-  // Shape with the highest streams per way after one more way
+  // Shape with the highest streams per way after one more way, the lower
+  // shape on a tie. Every pair of shapes is compared at once, because a
+  // running best through the shapes chains four multiplies in one cycle.
   always_comb begin
-    best = '0;
-    any_stream = 1'b0;
     for (int k = 0; k < SHAPES; k++) begin
-      logic [2*CountW+StreamW-1:0] mine;
-      logic [2*CountW+StreamW-1:0] theirs;
-      mine = (2 * CountW + StreamW)'(streams_q[k]) * ((2 * CountW + StreamW)'(ways_q[best]) + 1'b1);
-      theirs = (2 * CountW + StreamW)'(streams_q[best]) * ((2 * CountW + StreamW)'(ways_q[k]) + 1'b1);
-      if (streams_q[k] != '0 && (!any_stream || mine > theirs)) begin
+      wins[k] = streams_q[k] != '0;
+      for (int j = 0; j < SHAPES; j++) begin
+        logic [ProductW-1:0] mine;
+        logic [ProductW-1:0] theirs;
+        mine   = ProductW'(streams_q[k]) * (ProductW'(ways_q[j]) + 1'b1);
+        theirs = ProductW'(streams_q[j]) * (ProductW'(ways_q[k]) + 1'b1);
+        if (j != k && streams_q[j] != '0 && (j < k ? mine <= theirs : mine < theirs)) begin
+          wins[k] = 1'b0;
+        end
+      end
+    end
+    best = '0;
+    for (int k = SHAPES - 1; k >= 0; k--) begin
+      if (wins[k]) begin
         best = 2'(k);
       end
-      any_stream = any_stream || streams_q[k] != '0;
     end
+    any_stream = streams_q != '0;
   end
 
   always_ff @(posedge clk) begin
