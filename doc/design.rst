@@ -589,8 +589,8 @@ We keep one 1R1W RAM per row on ``fakeregfile_32x46``, the least area, which
 the wrapper picks. The 64-wide register files save 24 macros for 64 % more
 area. The row word should stay within 322 bits (7 x 46): 16-bit components
 would need 72 macros (7,354 um2), 21 to 23 bits 96, and 24 bits 108 (11,031
-um2). Today the strip holds 16-bit components, and synthesis keeps 60 of its
-72 macros because nothing reads the bits of the sixth column yet.
+um2). The strip-buffer path is not built yet, so these figures are its plan
+and the synthesis tables do not contain it.
 
 The cache latency FIFO holds 256 entries of 493 bits in 16
 ``fakeregfile_128x64`` (4,403 um2 by Liberty, 6 % of the cache). An entry
