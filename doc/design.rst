@@ -602,60 +602,66 @@ any time left on area, so a unit that meets the clock shows a few
 picoseconds to spare rather than hundreds. The netlist figure times the
 netlist as written, with ideal clocks and no buffering yet. There the
 high fan-out selects and enables (the cache's tag write enables, the
-blender's factor selects, the strip and accumulator RAM addresses) are still
+blender's factor selects, the mesh and accumulator RAM addresses) are still
 single small cells, and paths from ports carry the whole port delay, so it
 is much lower. It shows where layout repair has the most work, not whether
 the clock is met.
 
-Results, measured by ``make synth`` (areas include the macros):
+Results, measured by ``make synth`` (areas include the macros). Rows marked
+(*) come from the RTL before the colour stages landed, because their runs on
+the current RTL did not finish in time; the small build's row also predates
+the pairwise way pick of ``afl_cache_ways``.
 
-===== =============== ========== ============ ========== ============ ======= =====================================================================================
-build unit            slack (ps) netlist (ps) area (um2) of it macros flops   RAM macros
-===== =============== ========== ============ ========== ============ ======= =====================================================================================
-large front end       32         -265         46,582     1,147        97,623  5 fakeregfile_64x64
-large tile scheduler  0          23           1,934      0            2,503   none
-large geometry        0          -72          2,980      0            4,593   none
-large surface cache   45         -402         70,371     26,418       36,488  64 fakeram7_128x64, 16 fakeregfile_128x64
-large read DMA        10         -38          2,005      0            3,366   none
-large unpack and CUPS 34         192          8,944      0            16,559  none
-large resampler       7          510          10,381     4,945        9,882   60 fakeregfile_32x46
-large input color     99         396          10,006     0            21,473  none
-large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64
-large TNR             1044       1234         60         0            2       none
-large output color    43         -98          6,991      0            12,275  none
-large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46
-small whole           17         -6758        141,864    55,179       116,176 86 fakeregfile_128x64, 24 fakeregfile_64x64, 21 fakeregfile_32x46, 16 fakeram7_64x256
-===== =============== ========== ============ ========== ============ ======= =====================================================================================
+===== ================ ========== ============ ========== ============ ======= ====================================================================================
+build unit             slack (ps) netlist (ps) area (um2) of it macros flops   RAM macros
+===== ================ ========== ============ ========== ============ ======= ====================================================================================
+large front end        19         -210         46,586     1,147        97,638  5 fakeregfile_64x64
+large tile scheduler   0          23           1,934      0            2,503   none
+large geometry         -86        -2154        33,878     4,403        42,221  16 fakeregfile_128x64
+large chroma windows   21         -60          2,132      0            3,013   none
+large surface cache    42         -394         71,423     26,968       36,955  64 fakeram7_128x64, 18 fakeregfile_128x64
+large read DMA         10         -38          2,005      0            3,366   none
+large unpack and CUPS  6          -311         74,699     0            61,934  none
+large resampler        7          -968         104,478    11,008       109,592 40 fakeregfile_128x64
+large input color (*)  99         396          10,006     0            21,473  none
+large blender          61         -157         35,197     17,612       23,096  64 fakeregfile_128x64
+large TNR              1044       1234         60         0            2       none
+large output color (*) 43         -98          6,991      0            12,275  none
+large write DMA        6          -37          6,176      1,731        8,422   21 fakeregfile_32x46
+small whole (*)        -120       -505         276,252    52,565       250,545 94 fakeregfile_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64
+===== ================ ========== ============ ========== ============ ======= ====================================================================================
 
 The latest path of each run by the estimate:
 
-===== =============== =====================================================================================
-build unit            latest path (start to end)
-===== =============== =====================================================================================
-large front end       u_check.slot1_q[600] to u_check.mesh_regions_bad2_q
-large tile scheduler  issue_pass_q[0] to u_walk.y_end_q[16]
-large geometry        u_setup.offset_y_1[0] to u_setup.prod_y_lo_2[26]
-large surface cache   u_data.u_out_skid.in_ready_q to u_data.data_c[2240]
-large read DMA        u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
-large unpack and CUPS u_in_skid.out_data_q[196] to u_fmt.out[2872]
-large resampler       u_out_skid.in_ready_q to u_vfilt.out[284]
-large input color     u_out.in_ready_q to u_out.skid_data_q[271]
-large blender         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
-large TNR             u_tap_skid.in_ready_q to tap_in_ready
-large output color    cfg_cfg[544] to u_addr.column_base_q[39]
-large write DMA       g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
-small whole           u_out_color.u_addr.row_q[1] to u_out_color.u_addr.addr_q[39]
-===== =============== =====================================================================================
+===== ================ ========== ===========================================================================================================================
+build unit             slack (ps) latest path (start to end)
+===== ================ ========== ===========================================================================================================================
+large front end        19         u_check.slot1_q[603] to u_check.mesh_regions_bad2_q
+large tile scheduler   0          issue_pass_q[0] to u_walk.y_end_q[16]
+large geometry         -86        u_warp.u_persp.step_2[2] to u_warp.u_persp.lane_step_3[180]
+large chroma windows   21         u_in_skid.out_data_q[273] to next_x1_1[11]
+large surface cache    42         u_fill_req.row_offset_3[0] to u_fill_req.req_4[82]
+large read DMA         10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
+large unpack and CUPS  6          u_cups.vertical_q[101] to u_cups.g_row[2].u_row.product_1[1374]
+large resampler        7          g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[1][1][0] to g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[2][0][29]
+large input color (*)  99         u_out.in_ready_q to u_out.skid_data_q[271]
+large blender          61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
+large TNR              1044       u_tap_skid.in_ready_q to tap_in_ready
+large output color (*) 43         cfg_cfg[544] to u_addr.column_base_q[39]
+large write DMA        6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
+small whole (*)        -120       u_cache.u_ways.ways_q[0] to u_cache.u_ways.ways_q[15]
+===== ================ ========== ===========================================================================================================================
 
-Every run meets the clock, so no RTL change was needed for timing. TNR moves
-no data yet, so its row covers its ports alone. The thinnest units are the
-scheduler and the geometry engine (0 ps to spare) and the write DMA,
-resampler and read DMA (under 11 ps). In the netlist figure the small
-build's -6,758 ps is one adder cell that drives 48 address pins of the strip
-macros unbuffered. The deepest logic between registers is the cache's
-allocate stage, which picks the line to fill, its set and a victim way and
-decodes the tag write, all in one cycle. It is -402 ps in the netlist
-figure, about a third of that in unbuffered fan-out.
+Two runs miss the clock. The geometry engine misses by 86 ps on the
+perspective lane steps (a 49-bit add after the lane selects in
+``afl_geom_persp``), and its next path is a 33-bit subtract in
+``afl_geom_mesh`` that synthesis builds as a ripple of full adders. The
+small build whole missed by 120 ps on the cache's way pick, which chained
+four multiply-and-compare steps in one cycle and now compares every pair of
+shapes at once. TNR moves no data yet, so its row covers its ports alone.
+The deepest logic in the cache is its allocate stage, which picks the line
+to fill, its set and a victim way and decodes the tag write in one cycle. It
+meets the estimate; about a third of its netlist path is unbuffered fan-out.
 
 RAM macros
 ~~~~~~~~~~
