@@ -28,6 +28,7 @@ rtl/common/afl_recip.sv
 rtl/common/afl_ram_pkg.sv
 rtl/common/afl_ram_1r1w.sv
 rtl/common/afl_ram_sp.sv
+rtl/common/afl_ram_nr1w.sv
 rtl/common/afl_skid.sv
 rtl/common/fp16/afl_fp16_class.sv
 rtl/common/fp16/afl_fp16_dot2.sv

@@ -2,12 +2,13 @@
 //
 // The table loader writes each slot's curves into single-port stores, one per
 // curve kind and entry index modulo eight, so entries can arrive in any order
-// and a copy reads eight consecutive entries per clock. Lookups read one of two working sets,
-// which hold the EOTF and tone curve of one slot each, in one copy per lane
-// and channel. While a pass runs, the curves of the slot expected next are
-// copied into the other set, eight entries per clock, so a copy takes 129
-// clocks. A quad whose slot no set holds waits for a copy. Tags are cleared at
-// every job start, so a job never uses a curve loaded for another job.
+// and a copy reads eight consecutive entries per clock. Lookups read one of
+// two working sets, which hold the EOTF and tone curve of one slot each, in
+// one copy per channel with a read port per lane. While a pass runs, the
+// curves of the slot expected next are copied into the other set, so a copy
+// takes 129 clocks. A quad whose slot no set holds waits for a copy. Tags are
+// cleared at every job start, so a job never uses a curve loaded for another
+// job.
 module afl_in_color_curves
   import afl_pkg::*;
   import afl_color_pkg::*;
@@ -344,47 +345,62 @@ module afl_in_color_curves
     assign eotf_write = write_q && write_set_q == 1'(set) && write_group_q < 8'(EotfGroups - 1);
     assign tone_write = write_q && write_set_q == 1'(set) && write_group_q < 8'(ToneGroups - 1);
 
-    for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
-      for (genvar c = 0; c < 3; c++) begin : g_channel
-        logic [7:0][ENTRY_W-1:0] entries;
+    for (genvar c = 0; c < 3; c++) begin : g_channel
+      logic [7:0][ENTRY_W-1:0] entries;
+      logic [PPC-1:0][7:0][5:0] addr;
+      logic [PPC-1:0][7:0][ENTRY_W-1:0] data;
+      logic [ENTRY_W-1:0] last;
 
-        always_comb begin
-          for (int k = 0; k < 8; k++) begin
-            entries[k] = eotf_store_data[k][16*c+:16];
-          end
+      always_comb begin
+        for (int k = 0; k < 8; k++) begin
+          entries[k] = eotf_store_data[k][16*c+:16];
         end
+      end
 
-        afl_lut_bank #(
-            .INTERVALS(512)
-        ) u_eotf (
-            .clk       (clk),
-            .wr_mask   ({8{eotf_write}}),
-            .wr_addr   (6'(write_group_q)),
-            .wr_entries(entries),
-            .end_en    (write_q && write_set_q == 1'(set) && write_group_q == 8'(EotfGroups - 1)),
-            .end_value (entries[0]),
-            .rd_en     (rd_en),
-            .rd_addr   (eotf_rd_addr[lane][c]),
-            .rd_data   (eotf_data_all[set][lane][c]),
-            .end_entry (eotf_end_all[set][lane][c])
-        );
+      for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
+        assign addr[lane] = eotf_rd_addr[lane][c];
+        assign eotf_data_all[set][lane][c] = data[lane];
+        assign eotf_end_all[set][lane][c] = last;
       end
 
       afl_lut_bank #(
-          .INTERVALS(1024)
-      ) u_tone (
+          .INTERVALS(512),
+          .LANES    (PPC)
+      ) u_eotf (
           .clk       (clk),
-          .wr_mask   ({8{tone_write}}),
-          .wr_addr   (7'(write_group_q)),
-          .wr_entries(tone_store_data),
-          .end_en    (write_q && write_set_q == 1'(set) && write_group_q == 8'(ToneGroups - 1)),
-          .end_value (tone_store_data[0]),
+          .wr_mask   ({8{eotf_write}}),
+          .wr_addr   (6'(write_group_q)),
+          .wr_entries(entries),
+          .end_en    (write_q && write_set_q == 1'(set) && write_group_q == 8'(EotfGroups - 1)),
+          .end_value (entries[0]),
           .rd_en     (rd_en),
-          .rd_addr   (tone_rd_addr[lane]),
-          .rd_data   (tone_data_all[set][lane]),
-          .end_entry (tone_end_all[set][lane])
+          .rd_addr   (addr),
+          .rd_data   (data),
+          .end_entry (last)
       );
     end
+
+    logic [ENTRY_W-1:0] tone_last;
+
+    for (genvar lane = 0; lane < PPC; lane++) begin : g_tone_lane
+      assign tone_end_all[set][lane] = tone_last;
+    end
+
+    afl_lut_bank #(
+        .INTERVALS(1024),
+        .LANES    (PPC)
+    ) u_tone (
+        .clk       (clk),
+        .wr_mask   ({8{tone_write}}),
+        .wr_addr   (7'(write_group_q)),
+        .wr_entries(tone_store_data),
+        .end_en    (write_q && write_set_q == 1'(set) && write_group_q == 8'(ToneGroups - 1)),
+        .end_value (tone_store_data[0]),
+        .rd_en     (rd_en),
+        .rd_addr   (tone_rd_addr),
+        .rd_data   (tone_data_all[set]),
+        .end_entry (tone_last)
+    );
   end
 
   assign eotf_rd_data   = eotf_data_all[eotf_set_q];

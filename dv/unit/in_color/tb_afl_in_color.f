@@ -10,6 +10,7 @@ rtl/common/fp16/afl_fp16_from_code.sv
 rtl/common/color/afl_mat34_fixed.sv
 rtl/common/color/afl_mat34_float.sv
 rtl/common/color/afl_lut_lane.sv
+rtl/common/afl_ram_nr1w.sv
 rtl/common/color/afl_lut_bank.sv
 rtl/common/color/afl_lut_capture.sv
 rtl/common/color/afl_lut_table.sv

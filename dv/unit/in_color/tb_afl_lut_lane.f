@@ -8,6 +8,7 @@ rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/color/afl_lut_lane.sv
+rtl/common/afl_ram_nr1w.sv
 rtl/common/color/afl_lut_bank.sv
 -f dv/env/afl_env.f
 -f dv/model/afl_model.f

@@ -58,8 +58,8 @@ module tb_afl_lut_lane_case
       .end_en    (end_en),
       .end_value (end_value),
       .rd_en     (en),
-      .rd_addr   (rd_addr),
-      .rd_data   (rd_data),
+      .rd_addr   ({rd_addr}),
+      .rd_data   ({rd_data}),
       .end_entry (end_entry)
   );
 

@@ -1,5 +1,5 @@
-// A job curve (PQ, inverse PQ or OETF): one copy per lane and channel, all
-// written together from the table bus, and the three channel headers.
+// A job curve (PQ, inverse PQ or OETF): one copy per channel with a read port
+// per lane, written from the table bus, and the three channel headers.
 module afl_lut_table
   import afl_pkg::*;
   import afl_color_pkg::*;
@@ -59,23 +59,32 @@ module afl_lut_table
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    for (genvar c = 0; c < 3; c++) begin : g_channel
-      afl_lut_bank #(
-          .INTERVALS(INTERVALS)
-      ) u_bank (
-          .clk       (clk),
-          .wr_mask   (mask),
-          .wr_addr   (WordAddrW'(entry_index >> 3)),
-          .wr_entries({8{entry_data[ENTRY_W*c+:ENTRY_W]}}),
-          .end_en    (entry_valid && at_end),
-          .end_value (entry_data[ENTRY_W*c+:ENTRY_W]),
-          .rd_en     (rd_en),
-          .rd_addr   (rd_addr[lane][c]),
-          .rd_data   (rd_data[lane][c]),
-          .end_entry (end_entry[lane][c])
-      );
+  for (genvar c = 0; c < 3; c++) begin : g_channel
+    logic [LANES-1:0][7:0][WordAddrW-1:0] addr;
+    logic [LANES-1:0][7:0][ENTRY_W-1:0] data;
+    logic [ENTRY_W-1:0] last;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign addr[lane] = rd_addr[lane][c];
+      assign rd_data[lane][c] = data[lane];
+      assign end_entry[lane][c] = last;
     end
+
+    afl_lut_bank #(
+        .INTERVALS(INTERVALS),
+        .LANES    (LANES)
+    ) u_bank (
+        .clk       (clk),
+        .wr_mask   (mask),
+        .wr_addr   (WordAddrW'(entry_index >> 3)),
+        .wr_entries({8{entry_data[ENTRY_W*c+:ENTRY_W]}}),
+        .end_en    (entry_valid && at_end),
+        .end_value (entry_data[ENTRY_W*c+:ENTRY_W]),
+        .rd_en     (rd_en),
+        .rd_addr   (addr),
+        .rd_data   (data),
+        .end_entry (last)
+    );
   end
 
 endmodule
