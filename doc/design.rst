@@ -447,7 +447,13 @@ entry come from the channel header (``afl_lut_capture`` works out the first
 entries one segment per clock while the header is loaded). The lane reads
 both neighbours in one clock from a copy (``afl_lut_bank``) that keeps entry
 i in RAM i mod 8 at word i / 8 and the end entry (512 or 1,024) in a
-register. Neighbours always sit in different RAMs, a table load can write
+register. Each of these RAMs is 64 or 128 words of 16 bits, small enough to
+be flops, so instead of the copy per lane and channel of the plan we keep one
+copy per channel and give its flop arrays a read port per lane
+(``afl_ram_nr1w``). A read port is a word multiplexer, far cheaper than three
+more copies, and it cuts the curve storage to a quarter (PQ, inverse PQ and
+OETF 3 x 3 x 513 x 16 bits, working sets 2 x 4 x 513 x 16 plus 2 x 1,025 x
+16 bits). Neighbours always sit in different RAMs, a table load can write
 single entries in whatever order the table reads return (bursts are
 reordered by ID, and the first version, which gathered groups of eight, lost
 the entries of groups split across two bursts), and a working-set copy
@@ -455,11 +461,12 @@ writes all eight RAMs at once. Interpolation is a subtract, a multiply by
 the fraction and an add; FP16 curves interpolate exactly in integers and
 round once to FP32. Every mode has the same 13-clock latency.
 
-Curve store. EOTF and tone curves differ per slot, and a lane needs its own
-copy of the curve, so ``afl_in_color_curves`` keeps every slot's curves in
+Curve store. EOTF and tone curves differ per slot, and the lanes can only
+read small copies, so ``afl_in_color_curves`` keeps every slot's curves in
 single-port stores, eight per curve kind by entry index modulo eight (EOTF
-8 x 520 x 48 bits, tone 8 x 1,032 x 16 bits), and two working sets of copies (12 EOTF and 4 tone copies
-each at four pixels per clock). A working set holds both curves of one slot.
+8 x 520 x 48 bits, tone 8 x 1,032 x 16 bits), and two working sets (three
+EOTF copies and one tone copy each, read by all lanes). A working set holds
+both curves of one slot.
 While a pass runs on one set, the curves of the slot expected next (the next
 enabled slot that uses a curve, in slot order, wrapping) are copied into the
 other, one store word per clock into every copy at once, so a copy takes 129
