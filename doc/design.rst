@@ -391,10 +391,11 @@ multipliers of 20 x 10 bits in the large build (25 for the rows and 5 for
 the column per lane and component). A strip-buffer path, in which the
 horizontal results of a source row are kept and shared by the destination
 rows below, would need far fewer. It is also the only way to reach the
-10-tap filters, whose ten columns or rows never fit one footprint, and it
-is not built, so the configuration check refuses 10-tap lengths. When it is, its buffer is twelve ``afl_ram_1r1w`` rows of
-17 quads of 320 bits (four 20-bit components per pixel), which the RAM
-wrapper tiles from seven ``fakeregfile_32x46`` macros per row, 84 in all.
+10-tap filters, whose ten columns or rows never fit one footprint. It is
+not built, so the configuration check refuses 10-tap lengths. When it is,
+its buffer is twelve ``afl_ram_1r1w`` rows of 17 quads of 320 bits (four
+20-bit components per pixel), which the RAM wrapper tiles from seven
+``fakeregfile_32x46`` macros per row, 84 in all.
 That is the smallest area of the organizations that give every row its
 own read port, which the vertical filter needs because it reads up to ten
 rows per clock.
