@@ -10,6 +10,9 @@ package afl_model_pkg;
   typedef class afl_image;
   typedef class afl_color_tables;
   typedef class afl_ref_color;
+  typedef class afl_slot_yuv;
+  typedef class afl_yuv_format;
+  typedef class afl_ref_yuv;
   typedef class afl_ref_source;
   typedef class afl_job;
   typedef class afl_slot_cfg;
@@ -18,6 +21,7 @@ package afl_model_pkg;
   `include "afl_job.svh"
   `include "afl_ref_model.svh"
   `include "afl_ref_color.svh"
+  `include "afl_ref_yuv.svh"
   `include "afl_ref_geom.svh"
   `include "afl_ref_filter.svh"
   `include "afl_scoreboard.svh"

@@ -66,6 +66,8 @@ class afl_ref_model;
         warn_unpack |= flags(raw);
         pixel[c] = int'(afl_fp16::special(raw, slot.fp16_mode));
       end
+    end else if (afl_yuv_format::is_yuv(slot.format)) begin
+      afl_ref_yuv::unpack(image, slot, column, row, pixel);
     end else begin
       unsupported++;
       foreach (pixel[c]) pixel[c] = 0;
@@ -217,6 +219,7 @@ class afl_ref_model;
 
     warn_unpack  = 3'b000;
     warn_blender = 3'b000;
+    color.start_job(job);
     sampler.start(job);
     job.written_box(left, top, right, bottom);
     for (int y = top; y < bottom; y++) begin
@@ -250,7 +253,7 @@ class afl_ref_model;
           default: ;
         endcase
 
-        format_pixel(job, pixel, bytes, alpha_lanes);
+        color.out_pixel(this, job, pixel, bytes, alpha_lanes);
         address = afl_addr_t'(job.out_addr + longint'(y) * job.out_pitch + longint'(x) * bytes_per_pixel);
         for (int i = 0; i < bytes_per_pixel; i++) begin
           if (job.alpha_fill_mode == FILL_DESTINATION && alpha_lanes[i]) continue;

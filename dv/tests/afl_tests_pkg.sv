@@ -17,6 +17,8 @@ package afl_tests_pkg;
   `include "afl_error_tests.svh"
   `include "afl_reset_tests.svh"
   `include "afl_review_tests.svh"
+  `include "afl_color_tests.svh"
+  `include "afl_yuv_tests.svh"
   `include "afl_scale_tests.svh"
   `include "afl_warp_tests.svh"
   `include "afl_yuv_smoke_tests.svh"
@@ -51,6 +53,21 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_queued_config_error_order_test)
     `AFL_ADD_TEST(afl_abort_idle_test)
     `AFL_ADD_TEST(afl_report_queue_test)
+    `AFL_ADD_TEST(afl_color_model_selftest)
+    `AFL_ADD_TEST(afl_color_random_test)
+    `AFL_ADD_TEST(afl_color_accuracy_test)
+    `AFL_ADD_TEST(afl_color_lut_corners_test)
+    `AFL_ADD_TEST(afl_color_overflow_test)
+    `AFL_ADD_TEST(afl_color_curve_change_test)
+    `AFL_ADD_TEST(afl_color_table_abort_test)
+    `AFL_ADD_TEST(afl_color_table_error_test)
+    `AFL_ADD_TEST(afl_color_curves_4layer_test)
+    `AFL_ADD_TEST(afl_color_stage_ladder_test)
+    `AFL_ADD_TEST(afl_color_eotf_points_test)
+    `AFL_ADD_TEST(afl_yuv_formats_test)
+    `AFL_ADD_TEST(afl_yuv_partial_420_test)
+    `AFL_ADD_TEST(afl_yuv_config_errors_test)
+    `AFL_ADD_TEST(afl_yuv_perf_4layer_test)
     `AFL_ADD_TEST(afl_model_warp_selftest)
     `AFL_ADD_TEST(afl_scale_taps_test)
     `AFL_ADD_TEST(afl_scale_transpose_test)
