@@ -84,6 +84,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_warp_mesh_errors_test)
     `AFL_ADD_TEST(afl_perf_warp_test)
     `AFL_ADD_TEST(afl_cache_one_way_test)
+    `AFL_ADD_TEST(afl_perf_warp_yuv_test)
     `AFL_ADD_TEST(afl_scale_one_test)
     `AFL_ADD_TEST(afl_warp_one_test)
     `AFL_ADD_TEST(afl_yuv_smoke_test)

@@ -524,3 +524,62 @@ class afl_cache_one_way_test extends afl_warp_test;
     end
   endtask
 endclass
+
+// NV12 affine warps with 2-tap and 5-tap vertical chroma upsampling on 256x128, against the
+// worst-case rates that the specification states for semi-planar warp quads
+class afl_perf_warp_yuv_test extends afl_warp_test;
+  localparam int unsigned WIDTH = 256;
+  localparam int unsigned HEIGHT = 128;
+  localparam real SHARE = 0.9;
+
+  function new();
+    super.new("perf_warp_yuv");
+    watchdog_cycles = 12000000;
+  endfunction
+
+  virtual task run();
+    real stated[2] = '{2.0, 1.3};
+    real value[6];
+    longint unsigned cycles;
+    real rate;
+    slow_memory();
+    env.mem.awready_stall_pct = 10;
+    env.mem.wready_stall_pct  = 10;
+    for (int unsigned length = 1; length <= 2; length++) begin
+      afl_job job = output_job(
+          $sformatf(
+              "NV12 warp, %0d-tap vertical chroma", length == 1 ? 2 : 5
+          ),
+          WIDTH,
+          HEIGHT,
+          FMT_A8R8G8B8
+      );
+      job.alpha_fill_mode = FILL_OPAQUE;
+      warp_layer(job, 0, FMT_NV12, GEO_MATRIX, 0, 0, WIDTH, HEIGHT, WIDTH + 8, HEIGHT + 8);
+      job.slots[0].src_left = 0;
+      job.slots[0].src_top = 0;
+      job.slots[0].src_right = (WIDTH + 8) << 16;
+      job.slots[0].src_bottom = (HEIGHT + 8) << 16;
+      job.slots[0].luma_wpad = WIDTH + 8;
+      job.slots[0].luma_hpad = HEIGHT + 8;
+      job.slots[0].chroma_wpad = (WIDTH + 8) / 2;
+      job.slots[0].chroma_hpad = (HEIGHT + 8) / 2;
+      job.slots[0].line_shape = 3'd1;
+      job.slots[0].geom.pxlg_clamp = 1'b1;
+      job.slots[0].yuv.length_y = 2'(length);
+      rotation(4.0, 1.0, 1.0, WIDTH / 2, HEIGHT / 2, WIDTH / 2 + 4, HEIGHT / 2 + 4, value);
+      set_affine(job.slots[0], value);
+      prepare(job);
+      timed_job(job, "warp_nv12", cycles);
+      rate = real'(WIDTH * HEIGHT) / real'(cycles);
+      env.perf.report($sformatf("warp_nv12_%0dtap_chroma_pixels_per_clock", length == 1 ? 2 : 5),
+                      rate);
+      afl_log::check(rate >= SHARE * stated[length-1], name, $sformatf(
+                     "%s: %0.3f pixels per clock, the specification states %0.1f",
+                     job.name,
+                     rate,
+                     stated[length-1]
+                     ));
+    end
+  endtask
+endclass
