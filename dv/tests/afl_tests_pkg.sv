@@ -17,12 +17,12 @@ package afl_tests_pkg;
   `include "afl_error_tests.svh"
   `include "afl_reset_tests.svh"
   `include "afl_review_tests.svh"
+  `include "afl_tnr_tests.svh"
+  `include "afl_tnr_model_tests.svh"
   `include "afl_color_tests.svh"
   `include "afl_yuv_tests.svh"
   `include "afl_scale_tests.svh"
   `include "afl_warp_tests.svh"
-  `include "afl_tnr_tests.svh"
-  `include "afl_tnr_model_tests.svh"
   `include "afl_yuv_smoke_tests.svh"
 `endif
 
@@ -94,6 +94,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_warp_mesh_errors_test)
     `AFL_ADD_TEST(afl_perf_warp_test)
     `AFL_ADD_TEST(afl_cache_one_way_test)
+    `AFL_ADD_TEST(afl_perf_warp_yuv_test)
     `AFL_ADD_TEST(afl_scale_one_test)
     `AFL_ADD_TEST(afl_warp_one_test)
     `AFL_ADD_TEST(afl_yuv_smoke_test)

@@ -363,10 +363,12 @@ endclass
 // Warp rates on 512x256 under 200 cycles of latency: an affine warp with a small rotation, then
 // the mesh at spacings 1, 4 and 16. The mesh of a pass is read ahead, so at spacing 4 and above a
 // mesh warp must keep within 10 % of the same warp by matrix, which reads nothing but pixels.
+// Without R stalls each spacing must reach 90 % of the rate that the specification states.
 class afl_perf_warp_test extends afl_warp_test;
   localparam int unsigned WIDTH = 512;
   localparam int unsigned HEIGHT = 256;
   localparam real MESH_SHARE = 0.9;
+  localparam real STATED_MESH_RATE[3] = '{2.31, 3.97, 3.97};
 
   function new();
     super.new("perf_warp");
@@ -417,6 +419,24 @@ class afl_perf_warp_test extends afl_warp_test;
                        100.0 * MESH_SHARE,
                        matrix_rate
                        ));
+    end
+
+    // the case of the specification's mesh table: no R stalls, no other reads
+    env.mem.rvalid_hold_pct = 0;
+    foreach (spacings[i]) begin
+      job = warp_frame($sformatf("mesh spacing %0d, no stalls", 1 << spacings[i]), GEO_MESH,
+                       spacings[i]);
+      prepare(job);
+      timed_job(job, "warp_mesh", cycles);
+      rate = real'(WIDTH * HEIGHT) / real'(cycles);
+      env.perf.report($sformatf("warp_mesh_spacing_%0d_no_stall_pixels_per_clock", 1 << spacings[i]
+                      ), rate);
+      afl_log::check(rate >= MESH_SHARE * STATED_MESH_RATE[i], name, $sformatf(
+                     "mesh spacing %0d without stalls: %0.3f pixels per clock, the specification states %0.2f",
+                     1 << spacings[i],
+                     rate,
+                     STATED_MESH_RATE[i]
+                     ));
     end
   endtask
 endclass
@@ -501,6 +521,65 @@ class afl_cache_one_way_test extends afl_warp_test;
       scale_layer(job, last, FMT_A8B8G8R8, 0, 0, 64, 40, 128 << 16, 80 << 16, TAPS_5, TAPS_5);
       job.slots[last].line_shape = 3'(shape);
       run_job(job);
+    end
+  endtask
+endclass
+
+// NV12 affine warps with 2-tap and 5-tap vertical chroma upsampling on 256x128, against the
+// worst-case rates that the specification states for semi-planar warp quads
+class afl_perf_warp_yuv_test extends afl_warp_test;
+  localparam int unsigned WIDTH = 256;
+  localparam int unsigned HEIGHT = 128;
+  localparam real SHARE = 0.9;
+
+  function new();
+    super.new("perf_warp_yuv");
+    watchdog_cycles = 12000000;
+  endfunction
+
+  virtual task run();
+    real stated[2] = '{2.0, 1.3};
+    real value[6];
+    longint unsigned cycles;
+    real rate;
+    slow_memory();
+    env.mem.awready_stall_pct = 10;
+    env.mem.wready_stall_pct  = 10;
+    for (int unsigned length = 1; length <= 2; length++) begin
+      afl_job job = output_job(
+          $sformatf(
+              "NV12 warp, %0d-tap vertical chroma", length == 1 ? 2 : 5
+          ),
+          WIDTH,
+          HEIGHT,
+          FMT_A8R8G8B8
+      );
+      job.alpha_fill_mode = FILL_OPAQUE;
+      warp_layer(job, 0, FMT_NV12, GEO_MATRIX, 0, 0, WIDTH, HEIGHT, WIDTH + 8, HEIGHT + 8);
+      job.slots[0].src_left = 0;
+      job.slots[0].src_top = 0;
+      job.slots[0].src_right = (WIDTH + 8) << 16;
+      job.slots[0].src_bottom = (HEIGHT + 8) << 16;
+      job.slots[0].luma_wpad = WIDTH + 8;
+      job.slots[0].luma_hpad = HEIGHT + 8;
+      job.slots[0].chroma_wpad = (WIDTH + 8) / 2;
+      job.slots[0].chroma_hpad = (HEIGHT + 8) / 2;
+      job.slots[0].line_shape = 3'd1;
+      job.slots[0].geom.pxlg_clamp = 1'b1;
+      job.slots[0].yuv.length_y = 2'(length);
+      rotation(4.0, 1.0, 1.0, WIDTH / 2, HEIGHT / 2, WIDTH / 2 + 4, HEIGHT / 2 + 4, value);
+      set_affine(job.slots[0], value);
+      prepare(job);
+      timed_job(job, "warp_nv12", cycles);
+      rate = real'(WIDTH * HEIGHT) / real'(cycles);
+      env.perf.report($sformatf("warp_nv12_%0dtap_chroma_pixels_per_clock", length == 1 ? 2 : 5),
+                      rate);
+      afl_log::check(rate >= SHARE * stated[length-1], name, $sformatf(
+                     "%s: %0.3f pixels per clock, the specification states %0.1f",
+                     job.name,
+                     rate,
+                     stated[length-1]
+                     ));
     end
   endtask
 endclass
