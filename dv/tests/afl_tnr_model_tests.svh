@@ -14,16 +14,18 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     int e;
     longint r1 = afl_ref_tnr::reciprocal(1, e);
     longint lone = (65535 * r1 + (64'sd1 << 23)) >> 24;
-    if (afl_ref_tnr::to_code(
-            16'h3800
-        ) != 32768 || afl_ref_tnr::to_code(
-            16'h3C00
-        ) != 65535 || afl_ref_tnr::to_code(
-            16'hB800
-        ) != 0 || afl_ref_tnr::to_code(
-            16'h7E00
-        ) != 0)
-      afl_log::error(name, "TNR model: FP16 to code differs from the specification");
+    bit [15:0] halves[4] = '{16'h3800, 16'h3C00, 16'hB800, 16'h7E00};
+    int codes[4] = '{32768, 65535, 0, 0};
+    foreach (halves[i])
+    if (afl_ref_tnr::to_code(halves[i]) != codes[i])
+      afl_log::error(name, $sformatf(
+                     "TNR model: FP16 %04h gives code %0d, expected %0d",
+                     halves[i],
+                     afl_ref_tnr::to_code(
+                         halves[i]
+                     ),
+                     codes[i]
+                     ));
     if (r1 != 16776961 || e != 0 || lone != 65534)
       afl_log::error(name, $sformatf(
                      "TNR model: reciprocal of 1 gives %0d and a lone 65535 gives %0d", r1, lone));
