@@ -95,6 +95,45 @@ module afl_resampler_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       in_take && in_rec.plan.part_last |-> count_q < (PtrW + 1)'(Depth));
 
+  // Split requests: served lanes are live, warp blocks fit, one record per quad
+  afl_src_dest_t last_dest_q;
+  logic split_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_open_q <= 1'b0;
+    end else if (in_take) begin
+      split_open_q <= !in_rec.plan.part_last;
+      last_dest_q  <= in_rec.dest;
+    end
+  end
+
+  function automatic logic warp_blocks_fit(input afl_src_rec_t rec);
+    for (int lane = 0; lane < PPC; lane++) begin
+      if (rec.plan.part_lanes[lane] && (int'(rec.plan.col[lane]) > FP_COLS - 4
+                                        || int'(rec.plan.row[lane]) > FP_ROWS - 4)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_part_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_take |-> (in_rec.plan.part_lanes & ~(in_rec.dest.lanes & ~in_rec.dest.fill)) == '0);
+
+  a_warp_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_take && in_rec.plan.warp |-> warp_blocks_fit(
+      in_rec
+  ));
+
+  a_split_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_take && split_open_q |-> in_rec.dest.lanes == last_dest_q.lanes
+      && in_rec.dest.quad_x == last_dest_q.quad_x && in_rec.dest.quad_y == last_dest_q.quad_y
+      && in_rec.dest.slot == last_dest_q.slot);
+
   // Requests of a split quad share its record up to the pass end
   a_part_dest :
   assert property (@(posedge clk) disable iff (!rst_n)
