@@ -113,7 +113,9 @@ Perspective and affine
 ``afl_geom_persp`` evaluates the three matrix rows exactly, once per quad.
 Each 32-bit coefficient times the 18-bit half-pixel coordinate is split into
 two 16x18 products, so a quad needs twelve of them, and the other lanes add
-multiples of twice the X coefficient. Each lane then has its own divide in
+multiples of twice the X coefficient. The four terms of a lane meet in two
+carry-save stages and one add split into halves over two clocks, because a
+49-bit carry chain does not fit a clock. Each lane then has its own divide in
 ``afl_geom_persp_lane``. ``afl_recip`` finds W's leading one, looks up a
 13-bit seed in a 512-entry table (``afl_recip_seed``, a constant table
 written by ``sw/recip_seed.py``) and does one Newton step with two 12x13 and
@@ -121,7 +123,7 @@ two 13x14 products. U and V are shifted by the exponent, saturated to 33
 bits and multiplied by the 24-bit reciprocal in four 17x12 partial products
 each. An affine slot takes the same path with the exponent forced to 31,
 which is the plain shift by 9 of the specification, and skips the multiply.
-The whole position path is 20 clocks deep and takes a quad every clock, so
+The whole position path is 22 clocks deep and takes a quad every clock, so
 perspective and affine run at four pixels per clock.
 
 The Newton step leaves a relative error of about 2^-20 in the reciprocal, so
@@ -159,9 +161,10 @@ so the buffer holds 18 rows (288 clocks) ahead of the walk; at spacing 2^s
 it holds 2^s times as much, up to the end of the pass and into the next one.
 At spacing 1 the reads are what limits the walk, because the mesh client has
 16 tags of at most eight words each in flight, and with 200 clocks of latency
-``tb_afl_geom_warp`` measures 2.32 pixels per clock there and 3.97 at
+``tb_afl_geom_warp`` measures 2.31 pixels per clock there and 3.97 at
 spacings 4 and 16, where no pass waits on the mesh at its start.
-The interpolation reads the banks, picks each lane's four points and computes
+The interpolation reads the banks, picks each lane's four points (and the low
+halves of their differences, so that no carry chain spans 33 bits) and computes
 the bilinear sum exactly in seven stages with three small multiplies (33x8,
 33x8, 43x8) per lane and axis, then floors it to 2^-16.
 
@@ -170,7 +173,9 @@ Footprint requests
 
 ``afl_geom_fp`` turns positions into first taps and phases: scale positions
 as the specification's scale rule says, warp positions rounded to the nearest
-1/32 pixel with the first of four taps one column left. First taps are
+1/32 pixel with the first of four taps one column left. A slot whose
+polyphase filter is bypassed gets 1x1 blocks at the 1-tap choice, whatever
+its lengths. First taps are
 clamped to within one block of the source box (for example
 [floor(SrcLeft) - 3, ceil(SrcRight) - 1] for the 4x4 warp block). This
 changes no sample, because the cache clamps every tap to the box, but it lets
@@ -321,6 +326,14 @@ only after every older luma footprint has taken its taps.
 For example, an NV12 pass at 1:1 with 2-tap upsampling starts a 64-pixel tile
 row with two window reads, one for chroma columns 0 to 31 and one from column
 28 on, and the next seven luma rows find their chroma in those two windows.
+
+Only taps with a non-zero weight count when the planes stage sizes a window,
+and a 5-tap window starts one chroma row above the first row it needs when the
+rows allow it. With the default 5-tap filter and siting 0, an even luma row
+needs one chroma row and the odd row below it needs four, starting one row
+higher. Before these two rules every luma row of such a pass refilled both
+windows, and four NV12 layers at 1:1 with 5-tap upsampling reached 3.48
+pixel-layers per clock; with them they reach 3.58.
 
 ``afl_cups_plan`` turns the side field into taps: for each footprint column
 the five window columns and weights, relative to a span of nine columns that
@@ -479,7 +492,13 @@ entry come from the channel header (``afl_lut_capture`` works out the first
 entries one segment per clock while the header is loaded). The lane reads
 both neighbours in one clock from a copy (``afl_lut_bank``) that keeps entry
 i in RAM i mod 8 at word i / 8 and the end entry (512 or 1,024) in a
-register. Neighbours always sit in different RAMs, a table load can write
+register. Each of these RAMs is 64 or 128 words of 16 bits, small enough to
+be flops, so instead of the copy per lane and channel of the plan we keep one
+copy per channel and give its flop arrays a read port per lane
+(``afl_ram_nr1w``). A read port is a word multiplexer, far cheaper than three
+more copies, and it cuts the curve storage to a quarter (PQ, inverse PQ and
+OETF 3 x 3 x 513 x 16 bits, working sets 2 x 4 x 513 x 16 plus 2 x 1,025 x
+16 bits). Neighbours always sit in different RAMs, a table load can write
 single entries in whatever order the table reads return (bursts are
 reordered by ID, and the first version, which gathered groups of eight, lost
 the entries of groups split across two bursts), and a working-set copy
@@ -487,11 +506,12 @@ writes all eight RAMs at once. Interpolation is a subtract, a multiply by
 the fraction and an add; FP16 curves interpolate exactly in integers and
 round once to FP32. Every mode has the same 13-clock latency.
 
-Curve store. EOTF and tone curves differ per slot, and a lane needs its own
-copy of the curve, so ``afl_in_color_curves`` keeps every slot's curves in
+Curve store. EOTF and tone curves differ per slot, and the lanes can only
+read small copies, so ``afl_in_color_curves`` keeps every slot's curves in
 single-port stores, eight per curve kind by entry index modulo eight (EOTF
-8 x 520 x 48 bits, tone 8 x 1,032 x 16 bits), and two working sets of copies (12 EOTF and 4 tone copies
-each at four pixels per clock). A working set holds both curves of one slot.
+8 x 520 x 48 bits, tone 8 x 1,032 x 16 bits), and two working sets (three
+EOTF copies and one tone copy each, read by all lanes). A working set holds
+both curves of one slot.
 While a pass runs on one set, the curves of the slot expected next (the next
 enabled slot that uses a curve, in slot order, wrapping) are copied into the
 other, one store word per clock into every copy at once, so a copy takes 129
@@ -634,60 +654,66 @@ any time left on area, so a unit that meets the clock shows a few
 picoseconds to spare rather than hundreds. The netlist figure times the
 netlist as written, with ideal clocks and no buffering yet. There the
 high fan-out selects and enables (the cache's tag write enables, the
-blender's factor selects, the strip and accumulator RAM addresses) are still
+blender's factor selects, the mesh and accumulator RAM addresses) are still
 single small cells, and paths from ports carry the whole port delay, so it
 is much lower. It shows where layout repair has the most work, not whether
 the clock is met.
 
-Results, measured by ``make synth`` (areas include the macros):
+Results, measured by ``make synth`` (areas include the macros). Rows marked
+(*) come from the RTL before the colour stages landed, because their runs on
+the current RTL did not finish in time; the small build's row also predates
+the pairwise way pick of ``afl_cache_ways``.
 
-===== =============== ========== ============ ========== ============ ======= =====================================================================================
-build unit            slack (ps) netlist (ps) area (um2) of it macros flops   RAM macros
-===== =============== ========== ============ ========== ============ ======= =====================================================================================
-large front end       32         -265         46,582     1,147        97,623  5 fakeregfile_64x64
-large tile scheduler  0          23           1,934      0            2,503   none
-large geometry        0          -72          2,980      0            4,593   none
-large surface cache   45         -402         70,371     26,418       36,488  64 fakeram7_128x64, 16 fakeregfile_128x64
-large read DMA        10         -38          2,005      0            3,366   none
-large unpack and CUPS 34         192          8,944      0            16,559  none
-large resampler       7          510          10,381     4,945        9,882   60 fakeregfile_32x46
-large input color     99         396          10,006     0            21,473  none
-large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64
-large TNR             1044       1234         60         0            2       none
-large output color    43         -98          6,991      0            12,275  none
-large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46
-small whole           17         -6758        141,864    55,179       116,176 86 fakeregfile_128x64, 24 fakeregfile_64x64, 21 fakeregfile_32x46, 16 fakeram7_64x256
-===== =============== ========== ============ ========== ============ ======= =====================================================================================
+===== ================ ========== ============ ========== ============ ======= ====================================================================================
+build unit             slack (ps) netlist (ps) area (um2) of it macros flops   RAM macros
+===== ================ ========== ============ ========== ============ ======= ====================================================================================
+large front end        19         -210         46,586     1,147        97,638  5 fakeregfile_64x64
+large tile scheduler   0          23           1,934      0            2,503   none
+large geometry         -86        -2154        33,878     4,403        42,221  16 fakeregfile_128x64
+large chroma windows   21         -60          2,132      0            3,013   none
+large surface cache    42         -394         71,423     26,968       36,955  64 fakeram7_128x64, 18 fakeregfile_128x64
+large read DMA         10         -38          2,005      0            3,366   none
+large unpack and CUPS  6          -311         74,699     0            61,934  none
+large resampler        7          -968         104,478    11,008       109,592 40 fakeregfile_128x64
+large input color (*)  99         396          10,006     0            21,473  none
+large blender          61         -157         35,197     17,612       23,096  64 fakeregfile_128x64
+large TNR              1044       1234         60         0            2       none
+large output color (*) 43         -98          6,991      0            12,275  none
+large write DMA        6          -37          6,176      1,731        8,422   21 fakeregfile_32x46
+small whole (*)        -120       -505         276,252    52,565       250,545 94 fakeregfile_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64
+===== ================ ========== ============ ========== ============ ======= ====================================================================================
 
 The latest path of each run by the estimate:
 
-===== =============== =====================================================================================
-build unit            latest path (start to end)
-===== =============== =====================================================================================
-large front end       u_check.slot1_q[600] to u_check.mesh_regions_bad2_q
-large tile scheduler  issue_pass_q[0] to u_walk.y_end_q[16]
-large geometry        u_setup.offset_y_1[0] to u_setup.prod_y_lo_2[26]
-large surface cache   u_data.u_out_skid.in_ready_q to u_data.data_c[2240]
-large read DMA        u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
-large unpack and CUPS u_in_skid.out_data_q[196] to u_fmt.out[2872]
-large resampler       u_out_skid.in_ready_q to u_vfilt.out[284]
-large input color     u_out.in_ready_q to u_out.skid_data_q[271]
-large blender         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
-large TNR             u_tap_skid.in_ready_q to tap_in_ready
-large output color    cfg_cfg[544] to u_addr.column_base_q[39]
-large write DMA       g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
-small whole           u_out_color.u_addr.row_q[1] to u_out_color.u_addr.addr_q[39]
-===== =============== =====================================================================================
+===== ================ ========== ===========================================================================================================================
+build unit             slack (ps) latest path (start to end)
+===== ================ ========== ===========================================================================================================================
+large front end        19         u_check.slot1_q[603] to u_check.mesh_regions_bad2_q
+large tile scheduler   0          issue_pass_q[0] to u_walk.y_end_q[16]
+large geometry         -86        u_warp.u_persp.step_2[2] to u_warp.u_persp.lane_step_3[180]
+large chroma windows   21         u_in_skid.out_data_q[273] to next_x1_1[11]
+large surface cache    42         u_fill_req.row_offset_3[0] to u_fill_req.req_4[82]
+large read DMA         10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
+large unpack and CUPS  6          u_cups.vertical_q[101] to u_cups.g_row[2].u_row.product_1[1374]
+large resampler        7          g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[1][1][0] to g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[2][0][29]
+large input color (*)  99         u_out.in_ready_q to u_out.skid_data_q[271]
+large blender          61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
+large TNR              1044       u_tap_skid.in_ready_q to tap_in_ready
+large output color (*) 43         cfg_cfg[544] to u_addr.column_base_q[39]
+large write DMA        6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
+small whole (*)        -120       u_cache.u_ways.ways_q[0] to u_cache.u_ways.ways_q[15]
+===== ================ ========== ===========================================================================================================================
 
-Every run meets the clock, so no RTL change was needed for timing. TNR moves
-no data yet, so its row covers its ports alone. The thinnest units are the
-scheduler and the geometry engine (0 ps to spare) and the write DMA,
-resampler and read DMA (under 11 ps). In the netlist figure the small
-build's -6,758 ps is one adder cell that drives 48 address pins of the strip
-macros unbuffered. The deepest logic between registers is the cache's
-allocate stage, which picks the line to fill, its set and a victim way and
-decodes the tag write, all in one cycle. It is -402 ps in the netlist
-figure, about a third of that in unbuffered fan-out.
+Two runs miss the clock. The geometry engine misses by 86 ps on the
+perspective lane steps (a 49-bit add after the lane selects in
+``afl_geom_persp``), and its next path is a 33-bit subtract in
+``afl_geom_mesh`` that synthesis builds as a ripple of full adders. The
+small build whole missed by 120 ps on the cache's way pick, which chained
+four multiply-and-compare steps in one cycle and now compares every pair of
+shapes at once. TNR moves no data yet, so its row covers its ports alone.
+The deepest logic in the cache is its allocate stage, which picks the line
+to fill, its set and a victim way and decodes the tag write in one cycle. It
+meets the estimate; about a third of its netlist path is unbuffered fan-out.
 
 RAM macros
 ~~~~~~~~~~
@@ -723,8 +749,8 @@ We keep one 1R1W RAM per row on ``fakeregfile_32x46``, the least area, which
 the wrapper picks. The 64-wide register files save 24 macros for 64 % more
 area. The row word should stay within 322 bits (7 x 46): 16-bit components
 would need 72 macros (7,354 um2), 21 to 23 bits 96, and 24 bits 108 (11,031
-um2). Today the strip holds 16-bit components, and synthesis keeps 60 of its
-72 macros because nothing reads the bits of the sixth column yet.
+um2). The strip-buffer path is not built yet, so these figures are its plan
+and the synthesis tables do not contain it.
 
 The cache latency FIFO holds 256 entries of 493 bits in 16
 ``fakeregfile_128x64`` (4,403 um2 by Liberty, 6 % of the cache). An entry

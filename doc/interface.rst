@@ -802,7 +802,11 @@ alpha 65535, and so does every YUV format. Y goes to the G component, U to B
 and V to R. FP16 sources keep their FP16 values, after the slot's
 ``SCFp16HandleMode``: KEEP leaves them, SET_ZERO turns every infinity and NaN
 into +0, CLIP turns -Inf into -65504, +Inf into 65504 and NaN into +0. The
-UNPACK warnings record infinities and NaNs seen before this handling.
+UNPACK warnings record infinities and NaNs seen before this handling, in
+exactly the source pixels that the filter taps of covered, unfilled
+destination pixels read (after clamping to the source box). In scale mode
+that is the sampled pixel, because FP16 sources use 1-tap filters, and in
+warp mode the 4x4 block of LDC taps.
 
 Chroma upsampling
 ~~~~~~~~~~~~~~~~~
@@ -1411,14 +1415,14 @@ per output pixel, so the source reads usually set a lower rate.
 A warp quad whose pixels' tap blocks fit one footprint (see "Warp
 footprints") takes one clock, so perspective, affine and mesh passes run at
 PPC pixels per clock, and a quad split into n footprints takes n clocks. The
-mesh reads add to the source reads. With 200 clocks of read latency and the
-bus to itself, a mesh slot filling a 512x256 destination in 64x32 passes
-measures:
+mesh reads add to the source reads. With 200 clocks of read latency, read
+data never withheld and no other reads on the bus, a mesh slot filling a
+512x256 destination in 64x32 passes measures:
 
 ======= ================ =====================================
 spacing pixels per clock passes that wait on the mesh at start
 ======= ================ =====================================
-1       2.32             all
+1       2.31             all
 4       3.97             none
 16      3.97             none
 ======= ================ =====================================

@@ -139,7 +139,12 @@ class afl_slot_cfg;
   bit [3:0] use_override;
   bit [3:0] mask;
 
+  afl_slot_color color = new();
+  afl_slot_yuv yuv = new();
+  afl_slot_geom geom = new();
+
   function int unsigned plane_count();
+    if (afl_yuv_format::is_yuv(format)) return afl_yuv_format::plane_count(format);
     return format == FMT_NV12 ? 2 : 1;
   endfunction
 
@@ -148,6 +153,8 @@ class afl_slot_cfg;
   endfunction
 
   function int unsigned plane_row_bytes(int unsigned plane);
+    if (afl_yuv_format::is_yuv(format))
+      return afl_yuv_format::row_bytes(format, plane, plane == 0 ? luma_wpad : chroma_wpad);
     if (format == FMT_NV12) return plane == 0 ? luma_wpad : 2 * chroma_wpad;
     return luma_wpad * format_bytes(format);
   endfunction
@@ -259,6 +266,10 @@ class afl_job;
   bit [15:0] clear_bottom[CLEAR_RECTS];
 
   afl_slot_cfg slots[MAX_SLOTS];
+  afl_out_color color = new();
+
+  // Filter section: LDC table, 2D convolution, edge enhancement
+  afl_filter_cfg filter = new();
 
   function new(string name = "job");
     this.name = name;
@@ -489,14 +500,17 @@ class afl_job;
     out_pitch =
         32'((out_width * format_bytes(out_format) + 31) / 32 * 32 + 32 * $urandom_range(2, 0));
     out_addr = heap.alloc(longint'(out_pitch) * out_height);
+    color.place(heap);
     foreach (slots[s]) begin
       afl_slot_cfg slot = slots[s];
       if (!slot.enable) continue;
+      slot.color.place(heap);
       for (int unsigned p = 0; p < slot.plane_count(); p++) begin
         slot.plane_pitch[p] =
             32'((slot.plane_row_bytes(p) + 31) / 32 * 32 + 32 * $urandom_range(1, 0));
         slot.plane_addr[p] = heap.alloc(longint'(slot.plane_pitch[p]) * slot.plane_rows(p));
       end
+      slot.geom.place(heap, slot);
     end
   endfunction
 
@@ -523,6 +537,7 @@ class afl_job;
 
     // header and output
     put(image, D_HEADER_JOBTAG, 0, 32, tag);
+    filter.pack(image);
     put(image, D_OUT_OUTGROUNDMODE, D_OUT_OUTGROUNDMODE_LSB, D_OUT_OUTGROUNDMODE_WIDTH, round_mode);
     put(image, D_OUT_OUTGFP16HANDLEMODE, D_OUT_OUTGFP16HANDLEMODE_LSB,
         D_OUT_OUTGFP16HANDLEMODE_WIDTH, out_fp16_mode);
@@ -552,6 +567,7 @@ class afl_job;
     put(image, D_OUT_WEIGHTALPHA, D_OUT_WEIGHTALPHA_LSB, D_OUT_WEIGHTALPHA_WIDTH, 3'd1);
     put_wide(image, D_OUT_OUTPLANE0ADDR, 8, out_addr);
     put(image, D_OUT_OUTPLANE0PITCH, 0, 32, out_pitch);
+    color.pack(image);
 
     // clear rectangles
     for (int unsigned i = 0; i < CLEAR_RECTS; i++) begin
@@ -609,6 +625,7 @@ class afl_job;
       put(image, base + D_SLOT_CHROMAUPLENGTHY, D_SLOT_CHROMAUPLENGTHY_LSB, 2, slot.chroma_length_y);
       put(image, base + D_SLOT_STEPX, 0, 32, slot.step_x);
       put(image, base + D_SLOT_STEPY, 0, 32, slot.step_y);
+      slot.geom.pack(image, base);
       put(image, base + D_SLOT_ALPHAK1, D_SLOT_ALPHAK1_LSB, 16, slot.k1);
       put(image, base + D_SLOT_ALPHAK2, D_SLOT_ALPHAK2_LSB, 16, slot.k2);
       put(image, base + D_SLOT_OVERRIDEA, D_SLOT_OVERRIDEA_LSB, 16, slot.override_a);
@@ -635,6 +652,8 @@ class afl_job;
         put_wide(image, base + D_SLOT_PLANE0ADDR + 8 * p, 8, slot.plane_addr[p]);
         put(image, base + D_SLOT_PLANE0PITCH + 4 * p, 0, 32, slot.plane_pitch[p]);
       end
+      slot.color.pack(image, base);
+      slot.yuv.pack(image, base);
     end
   endfunction
 
@@ -659,6 +678,7 @@ class afl_job;
   function void unpack(ref bit [7:0] image[]);
     int unsigned base;
     tag = 32'(get(image, D_HEADER_JOBTAG, 0, 32));
+    filter.unpack(image);
     round_mode = 2'(get(image, D_OUT_OUTGROUNDMODE, D_OUT_OUTGROUNDMODE_LSB, 2));
     out_fp16_mode = 2'(get(image, D_OUT_OUTGFP16HANDLEMODE, D_OUT_OUTGFP16HANDLEMODE_LSB, 2));
     subframe_en = 1'(get(image, D_OUT_SUBFRAMEEN, D_OUT_SUBFRAMEEN_LSB, 1));
@@ -681,6 +701,7 @@ class afl_job;
     subframe_bottom = 16'(get(image, D_OUT_SUBFRAMERECTBOTTOM, D_OUT_SUBFRAMERECTBOTTOM_LSB, 16));
     out_addr = afl_addr_t'(get_wide(image, D_OUT_OUTPLANE0ADDR, 8));
     out_pitch = 32'(get(image, D_OUT_OUTPLANE0PITCH, 0, 32));
+    color.unpack(image);
     for (int unsigned i = 0; i < CLEAR_RECTS; i++) begin
       clear_left[i] = 16'(get(image, D_CLEAR_RECT_CLEARRECT0LEFT + 8 * i, 0, 16));
       clear_right[i] = 16'(get(image, D_CLEAR_RECT_CLEARRECT0RIGHT + 8 * i, 16, 16));
@@ -739,6 +760,7 @@ class afl_job;
           2'(get(image, base + D_SLOT_CHROMAUPLENGTHY, D_SLOT_CHROMAUPLENGTHY_LSB, 2));
       slot.step_x = 32'(get(image, base + D_SLOT_STEPX, 0, 32));
       slot.step_y = 32'(get(image, base + D_SLOT_STEPY, 0, 32));
+      slot.geom.unpack(image, base);
       slot.k1 = 16'(get(image, base + D_SLOT_ALPHAK1, D_SLOT_ALPHAK1_LSB, 16));
       slot.k2 = 16'(get(image, base + D_SLOT_ALPHAK2, D_SLOT_ALPHAK2_LSB, 16));
       slot.override_a = 16'(get(image, base + D_SLOT_OVERRIDEA, D_SLOT_OVERRIDEA_LSB, 16));
@@ -769,6 +791,8 @@ class afl_job;
         slot.plane_addr[p]  = afl_addr_t'(get_wide(image, base + D_SLOT_PLANE0ADDR + 8 * p, 8));
         slot.plane_pitch[p] = 32'(get(image, base + D_SLOT_PLANE0PITCH + 4 * p, 0, 32));
       end
+      slot.color.unpack(image, base);
+      slot.yuv.unpack(image, base);
     end
   endfunction
 
@@ -784,11 +808,13 @@ class afl_job;
     foreach (slots[s]) begin
       afl_slot_cfg slot = slots[s];
       if (!slot.enable) continue;
+      slot.geom.load(image, slot);
       for (int unsigned p = 0; p < slot.plane_count(); p++)
       for (int unsigned y = 0; y < slot.plane_rows(p); y++)
       fill_source_row(image, slot, p,
                       afl_addr_t'(slot.plane_addr[p] + longint'(y) * slot.plane_pitch[p]));
     end
+    afl_color_tables::load(this, image);
   endfunction
 
   function void fill_source_row(afl_image image, afl_slot_cfg slot, int unsigned plane,
@@ -817,6 +843,7 @@ class afl_job;
       for (int unsigned p = 0; p < slot.plane_count(); p++)
       mem.add_guard($sformatf("%s slot %0d plane %0d", name, s, p), slot.plane_addr[p],
                     longint'(slot.plane_pitch[p]) * slot.plane_rows(p), AFL_ACCESS_READ);
+      slot.geom.add_guards(mem, $sformatf("%s slot %0d", name, s), slot);
     end
   endfunction
 
@@ -838,6 +865,7 @@ class afl_job;
     add_descriptor_guard(mem);
     add_source_guards(mem);
     add_output_guards(mem);
+    afl_color_tables::add_guards(this, mem);
   endfunction
 
   // Target, cut by the sub-frame when that is enabled
@@ -894,6 +922,10 @@ class afl_job;
                    clear_bottom[i]
                    ));
     foreach (slots[s]) if (slots[s].enable) afl_log::info(name, slots[s].sprint(s));
+    foreach (slots[s])
+    if (slots[s].enable && (slots[s].geo_mode != GEO_SCALE || slots[s].filter_length_x != TAPS_1 ||
+                            slots[s].filter_length_y != TAPS_1))
+      afl_log::info(name, $sformatf("slot %0d: %s", s, slots[s].geom.sprint(slots[s])));
   endfunction
 
 endclass

@@ -2,12 +2,17 @@
 
 typedef bit [15:0] afl_rgba_t[4];
 
+// Source components: signed codes where 65535 is 1.0, or FP16 bit patterns
+typedef int afl_codes_t[4];
+
 class afl_ref_model;
 
   // Warning flags the last job should have raised, {NaN, -Inf, +Inf} per stage
   bit [2:0] warn_unpack;
   bit [2:0] warn_blender;
   int unsigned unsupported = 0;
+  afl_ref_color color = new();
+  afl_ref_source sampler = new();
 
   static function bit [2:0] flags(bit [15:0] h);
     if (afl_fp16::is_nan(h)) return 3'b100;
@@ -23,24 +28,6 @@ class afl_ref_model;
     return {image.read(afl_addr_t'(address + 1)), image.read(address)};
   endfunction
 
-  // ------------------------------------------------------------------
-  // Source sampling, 1-tap
-
-  // Source column or row for destination offset d; fill is set outside [low, high)
-  static function int sample_position(longint unsigned low, longint unsigned high,
-                                      longint unsigned step, int unsigned d, output bit outside);
-    longint position = longint'(low) + longint'(d) * longint'(step) + ((longint'(step) - 65536) >>> 1);
-    longint whole = position >>> 16;
-    longint phase = (position >> 11) & 31;
-    longint index = whole + (phase >= 16 ? 1 : 0);
-    longint first = longint'(low >> 16);
-    longint last = longint'((high + 65535) >> 16) - 1;
-    outside = position < longint'(low) || position >= longint'(high);
-    if (index < first) index = first;
-    if (index > last) index = last;
-    return int'(index);
-  endfunction
-
   // Widening of an n-bit sample
   static function bit [15:0] widen(int unsigned value, int unsigned bits, bit replicate);
     bit [31:0] wide = value << (16 - bits);
@@ -51,7 +38,7 @@ class afl_ref_model;
   endfunction
 
   function void unpack(afl_image image, afl_slot_cfg slot, int column, int row,
-                       output afl_rgba_t pixel);
+                       output afl_codes_t pixel);
     afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + longint'(row) * slot.plane_pitch[0] +
                                      longint'(column) * format_bytes(
         slot.format
@@ -60,8 +47,8 @@ class afl_ref_model;
     bit [31:0] word;
     if (format_is_argb8(slot.format)) begin
       for (int c = 0; c < 4; c++)
-      pixel[c] = afl_fp16::from_unorm16(
-          widen(image.read(afl_addr_t'(address + argb8_lane(slot.format, c))), 8, replicate));
+      pixel[c] = int'(widen(image.read(afl_addr_t'(address + argb8_lane(slot.format, c))), 8,
+                            replicate));
     end else if (slot.format == FMT_A2R10G10B10) begin
       word = {
         image.read(afl_addr_t'(address + 3)),
@@ -69,35 +56,30 @@ class afl_ref_model;
         image.read(afl_addr_t'(address + 1)),
         image.read(address)
       };
-      pixel[0] = afl_fp16::from_unorm16(widen(word[29:20], 10, replicate));
-      pixel[1] = afl_fp16::from_unorm16(widen(word[19:10], 10, replicate));
-      pixel[2] = afl_fp16::from_unorm16(widen(word[9:0], 10, replicate));
-      pixel[3] = afl_fp16::from_unorm16(widen(word[31:30], 2, replicate));
+      pixel[0] = int'(widen(word[29:20], 10, replicate));
+      pixel[1] = int'(widen(word[19:10], 10, replicate));
+      pixel[2] = int'(widen(word[9:0], 10, replicate));
+      pixel[3] = int'(widen(word[31:30], 2, replicate));
     end else if (slot.format == FMT_RGBA16F) begin
       for (int c = 0; c < 4; c++) begin
         bit [15:0] raw = read16(image, afl_addr_t'(address + 2 * c));
         warn_unpack |= flags(raw);
-        pixel[c] = afl_fp16::special(raw, slot.fp16_mode);
+        pixel[c] = int'(afl_fp16::special(raw, slot.fp16_mode));
       end
+    end else if (afl_yuv_format::is_yuv(slot.format)) begin
+      afl_ref_yuv::unpack(image, slot, column, row, pixel);
     end else begin
       unsupported++;
-      foreach (pixel[c]) pixel[c] = 16'h0000;
+      foreach (pixel[c]) pixel[c] = 0;
     end
   endfunction
 
   // Source pixel for destination (x, y); fill marks a lane outside the source
   function void sample (afl_image image, afl_slot_cfg slot, int x, int y, output afl_rgba_t pixel,
                         output bit fill);
-    int unsigned dx = slot.flip_x ? slot.dst_right - 1 - x : x - slot.dst_left;
-    int unsigned dy = slot.flip_y ? slot.dst_bottom - 1 - y : y - slot.dst_top;
-    int unsigned along_x = slot.transpose ? dy : dx;
-    int unsigned along_y = slot.transpose ? dx : dy;
-    bit outside_x;
-    bit outside_y;
-    int column = sample_position(slot.src_left, slot.src_right, slot.step_x, along_x, outside_x);
-    int row = sample_position(slot.src_top, slot.src_bottom, slot.step_y, along_y, outside_y);
-    fill = slot.src_mask_fill && (outside_x || outside_y);
-    unpack(image, slot, column, row, pixel);
+    afl_codes_t codes;
+    sampler.sample(this, image, slot, x, y, codes, fill);
+    color.in_color(slot, codes, pixel);
   endfunction
 
   // ------------------------------------------------------------------
@@ -237,6 +219,8 @@ class afl_ref_model;
 
     warn_unpack  = 3'b000;
     warn_blender = 3'b000;
+    color.start_job(job);
+    sampler.start(job);
     job.written_box(left, top, right, bottom);
     for (int y = top; y < bottom; y++) begin
       for (int x = left; x < right; x++) begin
@@ -269,7 +253,7 @@ class afl_ref_model;
           default: ;
         endcase
 
-        format_pixel(job, pixel, bytes, alpha_lanes);
+        color.out_pixel(this, job, pixel, bytes, alpha_lanes);
         address = afl_addr_t'(job.out_addr + longint'(y) * job.out_pitch + longint'(x) * bytes_per_pixel);
         for (int i = 0; i < bytes_per_pixel; i++) begin
           if (job.alpha_fill_mode == FILL_DESTINATION && alpha_lanes[i]) continue;
