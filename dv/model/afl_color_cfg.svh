@@ -15,9 +15,8 @@ localparam bit [2:0] OUTHUB_OCSC1 = 3'd3;
 // Descriptor bit fields, shared by the colour sections
 class afl_desc_bits;
 
-  static function void put(ref bit [7:0] image[], input int unsigned offset,
-                           input int unsigned lsb, input int unsigned width,
-                           input longint unsigned value);
+  static function void put(ref bit [7:0] image[], input int unsigned offset, input int unsigned lsb,
+                           input int unsigned width, input longint unsigned value);
     for (int unsigned b = 0; b < width; b++) begin
       int unsigned position = offset * 8 + lsb + b;
       image[position/8][position%8] = value[b];
@@ -144,7 +143,7 @@ endclass
 class afl_random_shape extends afl_curve_shape;
   real gamma[3];
   real scale[3];
-  bit half;
+  bit  half;
 
   function new(bit half, real max_value = 1.0);
     this.half = half;
@@ -234,7 +233,7 @@ class afl_curve;
     bit [2:0] bits[16];
     int unsigned total = 16;
     forever begin
-      int best = -1;
+      int  best = -1;
       real best_score = 0.0;
       for (int unsigned k = 0; k < 16; k++) begin
         real score = weight[k] / real'(1 << bits[k]);
@@ -496,14 +495,14 @@ class afl_slot_color;
 
     eotf_lut_mode =
         2'(afl_desc_bits::get(image, base + D_SLOT_EOTFVSSLUTMODE, D_SLOT_EOTFVSSLUTMODE_LSB, 2));
-    eotf_interp = 1'(afl_desc_bits::get(
-        image, base + D_SLOT_EOTFVSSLUTINTERP, D_SLOT_EOTFVSSLUTINTERP_LSB, 1));
-    eotf_mirror = 1'(afl_desc_bits::get(
-        image, base + D_SLOT_EOTFVSSLUTMIRROR, D_SLOT_EOTFVSSLUTMIRROR_LSB, 1));
-    eotf_valid = 10'(afl_desc_bits::get(
-        image, base + D_SLOT_EOTFVALIDENTRYNUM, D_SLOT_EOTFVALIDENTRYNUM_LSB, 10));
-    eotf_direct_round = 1'(afl_desc_bits::get(
-        image, base + D_SLOT_EOTFDIRECTROUND, D_SLOT_EOTFDIRECTROUND_LSB, 1));
+    eotf_interp = 1'(
+        afl_desc_bits::get(image, base + D_SLOT_EOTFVSSLUTINTERP, D_SLOT_EOTFVSSLUTINTERP_LSB, 1));
+    eotf_mirror = 1'(
+        afl_desc_bits::get(image, base + D_SLOT_EOTFVSSLUTMIRROR, D_SLOT_EOTFVSSLUTMIRROR_LSB, 1));
+    eotf_valid = 10'(afl_desc_bits::get(image, base + D_SLOT_EOTFVALIDENTRYNUM,
+                                        D_SLOT_EOTFVALIDENTRYNUM_LSB, 10));
+    eotf_direct_round =
+        1'(afl_desc_bits::get(image, base + D_SLOT_EOTFDIRECTROUND, D_SLOT_EOTFDIRECTROUND_LSB, 1));
 
     fitp_interp =
         1'(afl_desc_bits::get(image, base + D_SLOT_FITPLUTINTERP, D_SLOT_FITPLUTINTERP_LSB, 1));
@@ -517,19 +516,19 @@ class afl_slot_color;
         1'(afl_desc_bits::get(image, base + D_SLOT_BITPLUTMIRROR, D_SLOT_BITPLUTMIRROR_LSB, 1));
     bitp_tfsel =
         2'(afl_desc_bits::get(image, base + D_SLOT_BITPLUTTFSEL, D_SLOT_BITPLUTTFSEL_LSB, 2));
-    bitp_noise_threshold = 6'(afl_desc_bits::get(
-        image, base + D_SLOT_BITPCSC1NOISETHRESHOLD, D_SLOT_BITPCSC1NOISETHRESHOLD_LSB, 6));
+    bitp_noise_threshold = 6'(afl_desc_bits::get(image, base + D_SLOT_BITPCSC1NOISETHRESHOLD,
+                                                 D_SLOT_BITPCSC1NOISETHRESHOLD_LSB, 6));
     bitp_fp_scale =
         16'(afl_desc_bits::get(image, base + D_SLOT_BITPLUTFPSCALE, D_SLOT_BITPLUTFPSCALE_LSB, 16));
     fitp_fp_norm =
         32'(afl_desc_bits::get(image, base + D_SLOT_FITPLUTFPNORM, D_SLOT_FITPLUTFPNORM_LSB, 32));
 
-    tone_interp = 1'(afl_desc_bits::get(
-        image, base + D_SLOT_TONEMAPVSSLUTINTERP, D_SLOT_TONEMAPVSSLUTINTERP_LSB, 1));
-    cc_mode = 2'(afl_desc_bits::get(
-        image, base + D_SLOT_TONEMAPCCFACTORMODE, D_SLOT_TONEMAPCCFACTORMODE_LSB, 2));
-    tone_valid = 11'(afl_desc_bits::get(
-        image, base + D_SLOT_TONEMAPVALIDENTRYNUM, D_SLOT_TONEMAPVALIDENTRYNUM_LSB, 11));
+    tone_interp = 1'(afl_desc_bits::get(image, base + D_SLOT_TONEMAPVSSLUTINTERP,
+                                        D_SLOT_TONEMAPVSSLUTINTERP_LSB, 1));
+    cc_mode = 2'(afl_desc_bits::get(image, base + D_SLOT_TONEMAPCCFACTORMODE,
+                                    D_SLOT_TONEMAPCCFACTORMODE_LSB, 2));
+    tone_valid = 11'(afl_desc_bits::get(image, base + D_SLOT_TONEMAPVALIDENTRYNUM,
+                                        D_SLOT_TONEMAPVALIDENTRYNUM_LSB, 11));
     lt_end = 16'(afl_desc_bits::get(image, base + D_SLOT_TMO_LT_END, D_SLOT_TMO_LT_END_LSB, 16));
     mt_start =
         16'(afl_desc_bits::get(image, base + D_SLOT_TMO_MT_START, D_SLOT_TMO_MT_START_LSB, 16));
@@ -538,8 +537,8 @@ class afl_slot_color;
         16'(afl_desc_bits::get(image, base + D_SLOT_TMO_HT_START, D_SLOT_TMO_HT_START_LSB, 16));
     for (int unsigned r = 0; r < 3; r++) begin
       int unsigned offset = base + D_SLOT_TMO_LT_CC_WEIGHT0 + 4 * r;
-      cc_weight0[r] = 9'(afl_desc_bits::get(image, offset, D_SLOT_TMO_LT_CC_WEIGHT0_LSB, 9));
-      cc_weight1[r] = 9'(afl_desc_bits::get(image, offset, D_SLOT_TMO_LT_CC_WEIGHT1_LSB, 9));
+      cc_weight0[r]   = 9'(afl_desc_bits::get(image, offset, D_SLOT_TMO_LT_CC_WEIGHT0_LSB, 9));
+      cc_weight1[r]   = 9'(afl_desc_bits::get(image, offset, D_SLOT_TMO_LT_CC_WEIGHT1_LSB, 9));
       cc_threshold[r] = 8'(afl_desc_bits::get(image, offset, D_SLOT_TMO_LT_CC_THRESHOLD_LSB, 8));
     end
 

@@ -21,7 +21,8 @@ class afl_color_tables;
   static function void add_guards(afl_job job, afl_axi_mem mem);
     job.color.add_guards(mem, job.name, uses_fitp(job), uses_bitp(job));
     foreach (job.slots[s])
-    if (job.slots[s].enable) job.slots[s].color.add_guards(mem, $sformatf("%s slot %0d", job.name, s));
+    if (job.slots[s].enable)
+      job.slots[s].color.add_guards(mem, $sformatf("%s slot %0d", job.name, s));
   endfunction
 
 endclass
@@ -154,8 +155,8 @@ class afl_ref_color;
     if (top < 0) return 16'h0000;
     if (top + scale < -26) return {sign, 15'd0};
     if (top <= 40) return afl_fp16::round_scaled(sign, longint'(magnitude[63:0]), scale);
-    drop = top - 40;
-    kept = magnitude >> drop;
+    drop   = top - 40;
+    kept   = magnitude >> drop;
     sticky = (magnitude & ((128'd1 << drop) - 1)) != 0;
     return afl_fp16::round_scaled(sign, longint'(kept[63:0]) | longint'(sticky), scale + drop);
   endfunction
@@ -214,8 +215,7 @@ class afl_ref_color;
   endfunction
 
   // Exact sum of FP32 inputs, one rounding to FP32 (half = 0) or FP16 (half = 1) as a pattern
-  static function bit [31:0] float_matrix(int matrix[12], int row, bit [31:0] inputs[3],
-                                          bit half);
+  static function bit [31:0] float_matrix(int matrix[12], int row, bit [31:0] inputs[3], bit half);
     bit positive_inf = 1'b0;
     bit negative_inf = 1'b0;
     bit signed [255:0] sum = 256'(signed'(longint'(matrix[4*row+3]))) <<< 149;
@@ -288,14 +288,13 @@ class afl_ref_color;
   endfunction
 
   // Entry pair at index, interpolated; FP32 results are bit patterns
-  static function longint entry_value(afl_curve curve, int unsigned channel, int unsigned index,
-                                      longint unsigned fraction, int unsigned bits,
-                                      int unsigned valid, bit interp, afl_curve_result_e kind,
-                                      bit negate);
+  static function longint entry_value(
+      afl_curve curve, int unsigned channel, int unsigned index, longint unsigned fraction,
+      int unsigned bits, int unsigned valid, bit interp, afl_curve_result_e kind, bit negate);
     int unsigned intervals = curve.size - 1;
     int unsigned last = (valid == 0 || valid - 1 > intervals) ? intervals : valid - 1;
-    bit [15:0] first = curve.value[channel][index > last ? last : index];
-    bit [15:0] next = curve.value[channel][index + 1 > last ? last : index + 1];
+    bit [15:0] first = curve.value[channel][index>last?last : index];
+    bit [15:0] next = curve.value[channel][index+1>last?last : index+1];
     longint r = interp ? longint'(fraction) : 0;
     longint difference = longint'(next) - longint'(first);
     longint result;
@@ -312,8 +311,15 @@ class afl_ref_color;
         return negate ? -result : result;
       end
       default: begin
-        if (afl_fp16::is_nan(first) || afl_fp16::is_inf(first) || afl_fp16::is_nan(next) ||
-            afl_fp16::is_inf(next))
+        if (afl_fp16::is_nan(
+                first
+            ) || afl_fp16::is_inf(
+                first
+            ) || afl_fp16::is_nan(
+                next
+            ) || afl_fp16::is_inf(
+                next
+            ))
           single = afl_fp16::is_nan(first) ? FP32_NAN : widen(first);
         else begin
           blend = (128'(signed'(scaled_half(first))) <<< bits) +
@@ -328,10 +334,9 @@ class afl_ref_color;
   endfunction
 
   // Lookup with a code address from a value with `width` fraction bits
-  static function longint code_lookup(afl_curve curve, int unsigned channel, longint value,
-                                      int unsigned width, int unsigned valid, bit interp,
-                                      bit mirror, afl_curve_result_e kind, bit direct = 1'b0,
-                                      bit direct_round = 1'b0);
+  static function longint code_lookup(
+      afl_curve curve, int unsigned channel, longint value, int unsigned width, int unsigned valid,
+      bit interp, bit mirror, afl_curve_result_e kind, bit direct = 1'b0, bit direct_round = 1'b0);
     bit negate = value < 0 && mirror;
     longint magnitude = value >= 0 ? value : (mirror ? -value : 0);
     int unsigned bits = width - 4;
@@ -344,17 +349,16 @@ class afl_ref_color;
       index = int'((magnitude + (direct_round ? 128 : 0)) >>> 8);
       fraction = 0;
     end else begin
-      segment_index(curve, channel, int'(magnitude >>> bits), longint'(magnitude) & ((64'd1 << bits) - 1),
-                    bits, index, fraction);
+      segment_index(curve, channel, int'(magnitude >>> bits),
+                    longint'(magnitude) & ((64'd1 << bits) - 1), bits, index, fraction);
     end
     return entry_value(curve, channel, index, fraction, bits, valid, interp, kind, negate);
   endfunction
 
   // Lookup with a light address from FP32 x and normalization factor F
-  static function longint light_lookup(afl_curve curve, int unsigned channel, bit [31:0] x,
-                                       bit [31:0] norm, bit interp, bit mirror,
-                                       afl_curve_result_e kind, bit direct = 1'b0,
-                                       bit direct_round = 1'b0);
+  static function longint light_lookup(
+      afl_curve curve, int unsigned channel, bit [31:0] x, bit [31:0] norm, bit interp, bit mirror,
+      afl_curve_result_e kind, bit direct = 1'b0, bit direct_round = 1'b0);
     bit negate = 1'b0;
     bit at_end = 1'b0;
     bit [31:0] magnitude = x;
@@ -396,7 +400,8 @@ class afl_ref_color;
       top = afl_fp16::msb(light);
       segment_index(curve, channel, top - 16,
                     top >= 20 ? (light - (64'd1 << top)) >> (top - 20) :
-                    (light - (64'd1 << top)) << (20 - top), 20, index, fraction);
+                    (light - (64'd1 << top)) << (20 - top),
+                    20, index, fraction);
     end
     return entry_value(curve, channel, index, fraction, 20, CURVE_ENTRIES, interp, kind, negate);
   endfunction
@@ -423,8 +428,9 @@ class afl_ref_color;
 
   static function void tone_map(afl_slot_color color, ref longint value[3]);
     longint t = value[1] < 0 ? 0 : (value[1] > 64'h0FF_FFFF ? 64'h0FF_FFFF : value[1]);
-    longint tone = code_lookup(color.tone, 1, value[1], 24, color.tone_valid, color.tone_interp,
-                               1'b0, CURVE_P);
+    longint tone = code_lookup(
+        color.tone, 1, value[1], 24, color.tone_valid, color.tone_interp, 1'b0, CURVE_P
+    );
     longint positive = tone < 0 ? 0 : tone;
     longint lower = t < positive ? t : positive;
     longint upper = t < positive ? positive : t;
@@ -479,9 +485,19 @@ class afl_ref_color;
       end
       for (int c = 0; c < 3; c++)
       light[c] = color.eotf_en ? 32'(code_lookup(
-          color.eotf, c, fixed[c], 16, color.eotf_valid, color.eotf_interp, color.eotf_mirror,
-          CURVE_FP32, color.eotf_lut_mode == 2'd1, color.eotf_direct_round)) :
-          widen(from_code(int'(fixed[c])));
+          color.eotf,
+          c,
+          fixed[c],
+          16,
+          color.eotf_valid,
+          color.eotf_interp,
+          color.eotf_mirror,
+          CURVE_FP32,
+          color.eotf_lut_mode == 2'd1,
+          color.eotf_direct_round
+      )) : widen(
+          from_code(int'(fixed[c]))
+      );
     end
 
     // RGB to LMS
@@ -498,8 +514,15 @@ class afl_ref_color;
     // PQ domain
     if (color.fitp_lut_en) begin
       for (int c = 0; c < 3; c++)
-      fixed[c] = light_lookup(job.color.fitp, c, light[c], color.fitp_fp_norm, color.fitp_interp,
-                              color.fitp_mirror, CURVE_P);
+      fixed[c] = light_lookup(
+          job.color.fitp,
+          c,
+          light[c],
+          color.fitp_fp_norm,
+          color.fitp_interp,
+          color.fitp_mirror,
+          CURVE_P
+      );
       if (color.fitp_csc1_en) begin
         for (int c = 0; c < 3; c++) result[c] = fixed_matrix(color.fitp_csc1, c, fixed, P_WIDTH);
         fixed = result;
@@ -511,8 +534,16 @@ class afl_ref_color;
       end
       if (color.bitp_lut_en)
         for (int c = 0; c < 3; c++)
-        light[c] = 32'(code_lookup(job.color.bitp, c, fixed[c], 24, CURVE_ENTRIES,
-                                   color.bitp_interp, color.bitp_mirror, CURVE_FP32));
+        light[c] = 32'(code_lookup(
+            job.color.bitp,
+            c,
+            fixed[c],
+            24,
+            CURVE_ENTRIES,
+            color.bitp_interp,
+            color.bitp_mirror,
+            CURVE_FP32
+        ));
     end
 
     // LMS to RGB, or the plain rounding to FP16
@@ -579,12 +610,27 @@ class afl_ref_color;
     if (color.source != OUTHUB_OCSC0 && color.oetf_en) begin
       for (int c = 0; c < 3; c++) begin
         bit [15:0] x = half[c];
-        if (!afl_fp16::is_nan(x) && !afl_fp16::is_inf(x) &&
-            afl_color_math::abs_below(x, color.oetf_noise_threshold))
+        if (!afl_fp16::is_nan(
+                x
+            ) && !afl_fp16::is_inf(
+                x
+            ) && afl_color_math::abs_below(
+                x, color.oetf_noise_threshold
+            ))
           x = 16'h0000;
-        fixed[c] = light_lookup(color.oetf, c, widen(x), color.oetf_fp_norm, color.oetf_interp,
-                                color.oetf_mirror, CURVE_CODE, color.oetf_lut_mode == 2'd1,
-                                color.oetf_direct_round);
+        fixed[c] = light_lookup(
+            color.oetf,
+            c,
+            widen(
+                x
+            ),
+            color.oetf_fp_norm,
+            color.oetf_interp,
+            color.oetf_mirror,
+            CURVE_CODE,
+            color.oetf_lut_mode == 2'd1,
+            color.oetf_direct_round
+        );
       end
       is_fixed = 1'b1;
       if (color.source == OUTHUB_OCSC1 && color.ocsc1_en) begin

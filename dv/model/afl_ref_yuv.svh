@@ -115,7 +115,8 @@ class afl_yuv_format;
     int unsigned bits = depth(format);
     if (bits == 8) return {8'h00, 8'(sample)};
     if (bits == 16) return 16'(sample);
-    if (planar(format)) return bits == 10 ? {filler[15:10], 10'(sample)} : {filler[15:12], 12'(sample)};
+    if (planar(format))
+      return bits == 10 ? {filler[15:10], 10'(sample)} : {filler[15:12], 12'(sample)};
     return bits == 10 ? {10'(sample), filler[5:0]} : {12'(sample), filler[3:0]};
   endfunction
 
@@ -165,23 +166,24 @@ class afl_slot_yuv;
   endfunction
 
   function void unpack(ref bit [7:0] image[], input int unsigned base);
-    siting_x = 2'(afl_desc_bits::get(
-        image, base + D_SLOT_SLOTCHROMALOCHORIZ, D_SLOT_SLOTCHROMALOCHORIZ_LSB, 2));
-    siting_y = 2'(afl_desc_bits::get(
-        image, base + D_SLOT_SLOTCHROMALOCVERT, D_SLOT_SLOTCHROMALOCVERT_LSB, 2));
-    length_x = 2'(afl_desc_bits::get(
-        image, base + D_SLOT_CHROMAUPLENGTHX, D_SLOT_CHROMAUPLENGTHX_LSB, 2));
-    length_y = 2'(afl_desc_bits::get(
-        image, base + D_SLOT_CHROMAUPLENGTHY, D_SLOT_CHROMAUPLENGTHY_LSB, 2));
-    coeff_override = 1'(afl_desc_bits::get(
-        image, base + D_SLOT_CUPSCOEFFOVERRIDE, D_SLOT_CUPSCOEFFOVERRIDE_LSB, 1));
-    output_clamp_mode = 1'(afl_desc_bits::get(
-        image, base + D_SLOT_CUPSOUTPUTCLAMPMODE, D_SLOT_CUPSOUTPUTCLAMPMODE_LSB, 1));
-    clamp_8bit = 1'(afl_desc_bits::get(image, base + D_SLOT_CUPS8BCLAMP, D_SLOT_CUPS8BCLAMP_LSB, 1));
+    siting_x = 2'(afl_desc_bits::get(image, base + D_SLOT_SLOTCHROMALOCHORIZ,
+                                     D_SLOT_SLOTCHROMALOCHORIZ_LSB, 2));
+    siting_y = 2'(afl_desc_bits::get(image, base + D_SLOT_SLOTCHROMALOCVERT,
+                                     D_SLOT_SLOTCHROMALOCVERT_LSB, 2));
+    length_x =
+        2'(afl_desc_bits::get(image, base + D_SLOT_CHROMAUPLENGTHX, D_SLOT_CHROMAUPLENGTHX_LSB, 2));
+    length_y =
+        2'(afl_desc_bits::get(image, base + D_SLOT_CHROMAUPLENGTHY, D_SLOT_CHROMAUPLENGTHY_LSB, 2));
+    coeff_override = 1'(afl_desc_bits::get(image, base + D_SLOT_CUPSCOEFFOVERRIDE,
+                                           D_SLOT_CUPSCOEFFOVERRIDE_LSB, 1));
+    output_clamp_mode = 1'(afl_desc_bits::get(image, base + D_SLOT_CUPSOUTPUTCLAMPMODE,
+                                              D_SLOT_CUPSOUTPUTCLAMPMODE_LSB, 1));
+    clamp_8bit =
+        1'(afl_desc_bits::get(image, base + D_SLOT_CUPS8BCLAMP, D_SLOT_CUPS8BCLAMP_LSB, 1));
     for (int unsigned p = 0; p < 4; p++)
     for (int unsigned k = 0; k < 5; k++)
-    coeff[p][k] = 16'(afl_desc_bits::get(image, base + D_SLOT_CUPSFILTERCOEFF + 2 * (5 * p + k), 0,
-                                         16));
+    coeff[p][k] =
+        16'(afl_desc_bits::get(image, base + D_SLOT_CUPSFILTERCOEFF + 2 * (5 * p + k), 0, 16));
   endfunction
 
 endclass
@@ -189,7 +191,9 @@ endclass
 // Unpack of YUV slots: widening, chroma upsampling, clamps
 class afl_ref_yuv;
 
-  static int default_coeff[4][5] = '{
+  static
+  int
+  default_coeff[4][5] = '{
       '{0, 0, 256, 0, 0},
       '{0, -16, 216, 64, -8},
       '{-16, 144, 144, -16, 0},
@@ -205,8 +209,8 @@ class afl_ref_yuv;
   endfunction
 
   // Widened sample of plane p at (column, row); component 0 is U and 1 is V in chroma planes
-  static function int sample(afl_image image, afl_slot_cfg slot, int unsigned plane,
-                             int unsigned column, int unsigned row, int unsigned component);
+  static function int sample (afl_image image, afl_slot_cfg slot, int unsigned plane,
+                              int unsigned column, int unsigned row, int unsigned component);
     bit [9:0] format = slot.format;
     int unsigned bytes = afl_yuv_format::sample_bytes(format);
     int unsigned bits = afl_yuv_format::depth(format);
@@ -216,10 +220,10 @@ class afl_ref_yuv;
     bit replicate = slot.bit_pad_mode == 2'd2;
     if (plane != 0 && afl_yuv_format::planar(format)) index = 1 + component;
     address = afl_addr_t'(slot.plane_addr[index] + longint'(row) * slot.plane_pitch[index] +
-                          longint'(column) * bytes * ((plane != 0 && !afl_yuv_format::planar(
-        format
-    )) ? 2 : 1));
-    if (plane != 0 && !afl_yuv_format::planar(format)) address = afl_addr_t'(address + component * bytes);
+                          longint'(column) * bytes * ((plane != 0 && !afl_yuv_format::planar(format)
+        ) ? 2 : 1));
+    if (plane != 0 && !afl_yuv_format::planar(format))
+      address = afl_addr_t'(address + component * bytes);
     word = bytes == 1 ? {8'h00, image.read(address)} : read16(image, address);
     return int'(afl_ref_model::widen(afl_yuv_format::value(format, word), bits, replicate));
   endfunction
@@ -270,15 +274,15 @@ class afl_ref_yuv;
     longint total;
     longint vertical;
     if (across) begin
-      left = left >> 1;
+      left  = left >> 1;
       right = right >> 1;
     end
     if (down) begin
       top = top >> 1;
       bottom = bottom >> 1;
     end
-    if (across) taps(yuv, yuv.siting_x, yuv.length_x, column, first_column, column_weights,
-                     column_count);
+    if (across)
+      taps(yuv, yuv.siting_x, yuv.length_x, column, first_column, column_weights, column_count);
     else begin
       first_column = column;
       column_count = 1;
@@ -296,13 +300,14 @@ class afl_ref_yuv;
       if (down) begin
         vertical = 0;
         for (int k = 0; k < row_count; k++)
-        vertical += longint'(row_weights[k]) * sample(
-            image, slot, 1, t, clamp_index(first_row + k, top, bottom), component);
+        vertical += longint'(row_weights[k]) * sample (
+            image, slot, 1, t, clamp_index(first_row + k, top, bottom), component
+        );
         vertical = (vertical + 128) >>> 8;
         if (vertical > 524287) vertical = 524287;
         if (vertical < -524288) vertical = -524288;
       end else begin
-        vertical = sample(image, slot, 1, t, clamp_index(first_row, top, bottom), component);
+        vertical = sample (image, slot, 1, t, clamp_index(first_row, top, bottom), component);
       end
       if (!across) return int'(vertical);
       total += longint'(column_weights[i]) * vertical;
@@ -327,7 +332,7 @@ class afl_ref_yuv;
   // The 4:4:4 pixel of a YUV slot at luma (column, row): R = V, G = Y, B = U, A = 65535
   static function void unpack(afl_image image, afl_slot_cfg slot, int column, int row,
                               output afl_codes_t pixel);
-    pixel[1] = finish(slot.yuv, sample(image, slot, 0, column, row, 0));
+    pixel[1] = finish(slot.yuv, sample (image, slot, 0, column, row, 0));
     pixel[2] = finish(slot.yuv, chroma(image, slot, column, row, 0));
     pixel[0] = finish(slot.yuv, chroma(image, slot, column, row, 1));
     pixel[3] = 65535;

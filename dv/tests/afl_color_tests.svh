@@ -150,7 +150,8 @@ class afl_color_stim;
       matrix[i] = afl_color_math::to_s5_16(value);
     end
     if (kind == 1) afl_slot_color::set_identity(matrix);
-    if (fixed && kind == 2) for (int i = 3; i < 12; i += 4) matrix[i] = $urandom_range(2000, 0) - 1000;
+    if (fixed && kind == 2)
+      for (int i = 3; i < 12; i += 4) matrix[i] = $urandom_range(2000, 0) - 1000;
   endfunction
 
   // Random layout per channel and values from a random shape, sometimes raw bits
@@ -207,8 +208,8 @@ class afl_color_stim;
     color.ht_start = 16'(color.mt_end + $urandom_range(4000, 0));
     if ($urandom_range(5, 0) == 0) color.mt_start = 16'($urandom());
     for (int r = 0; r < 3; r++) begin
-      color.cc_weight0[r] = 9'($urandom());
-      color.cc_weight1[r] = 9'($urandom());
+      color.cc_weight0[r]   = 9'($urandom());
+      color.cc_weight1[r]   = 9'($urandom());
       color.cc_threshold[r] = 8'($urandom());
     end
 
@@ -226,9 +227,11 @@ class afl_color_stim;
     afl_out_color color = job.color;
     bit half_output = job.out_format == FMT_RGBA16F;
     color.ocsc0_en = $urandom_range(1, 0);
-    color.oetf_en = $urandom_range(3, 0) != 0;
+    color.oetf_en  = $urandom_range(3, 0) != 0;
     color.ocsc1_en = color.oetf_en && $urandom_range(1, 0);
-    case ($urandom_range(2, 0))
+    case ($urandom_range(
+        2, 0
+    ))
       0: color.source = OUTHUB_OCSC0;
       1: color.source = OUTHUB_OETF;
       default: color.source = OUTHUB_OCSC1;
@@ -236,7 +239,8 @@ class afl_color_stim;
     if (half_output) color.source = OUTHUB_OCSC0;
     color.clamp_en = $urandom_range(2, 0) == 0;
     for (int c = 0; c < 3; c++) begin
-      color.clamp_min[c] = half_output ? 16'($urandom_range(16'h3800, 0)) : 16'($urandom_range(20000, 0));
+      color.clamp_min[c] = half_output ? 16'($urandom_range(16'h3800, 0)) :
+          16'($urandom_range(20000, 0));
       color.clamp_max[c] = half_output ? 16'($urandom_range(16'h3E00, 16'h3000)) :
           16'($urandom_range(65535, 30000));
     end
@@ -277,8 +281,9 @@ virtual class afl_color_test extends afl_vpp_test;
     expected[REG_WARN_OUTPUT_LSB+:3] = color.warn_output;
     env.apb.read(REG_WARN, warn, slverr);
     if (warn[17:0] != expected[17:0])
-      afl_log::error(name, $sformatf("%s: WARN 0x%05h, the model expects 0x%05h", job.name, warn[17:0],
-                                     expected[17:0]));
+      afl_log::error(
+          name, $sformatf(
+          "%s: WARN 0x%05h, the model expects 0x%05h", job.name, warn[17:0], expected[17:0]));
     else afl_log::info(name, $sformatf("%s: WARN 0x%05h as expected", job.name, warn[17:0]));
     env.apb.write_check(REG_WARN, 32'h3_FFFF);
     env.apb.write_check(REG_IRQ_RAW, 32'h10);
@@ -310,11 +315,26 @@ virtual class afl_color_test extends afl_vpp_test;
       end
       if (!differs) continue;
       shown++;
-      afl_log::info(name, $sformatf("%s: pixel (%0d, %0d) source %02h%02h%02h%02h output %s, model %s",
-                                    job.name, x, y, sb.image.read(afl_addr_t'(source + 3)),
-                                    sb.image.read(afl_addr_t'(source + 2)),
-                                    sb.image.read(afl_addr_t'(source + 1)), sb.image.read(source),
-                                    seen, expected));
+      afl_log::info(name, $sformatf(
+                    "%s: pixel (%0d, %0d) source %02h%02h%02h%02h output %s, model %s",
+                    job.name,
+                    x,
+                    y,
+                    sb.image.read(
+                        afl_addr_t'(source + 3)
+                    ),
+                    sb.image.read(
+                        afl_addr_t'(source + 2)
+                    ),
+                    sb.image.read(
+                        afl_addr_t'(source + 1)
+                    ),
+                    sb.image.read(
+                        source
+                    ),
+                    seen,
+                    expected
+                    ));
     end
   endfunction
   task finish_color_job(afl_job job);
@@ -354,7 +374,8 @@ class afl_color_model_selftest extends afl_color_test;
 
   function void expect_value(string what, longint seen, longint expected);
     if (seen != expected)
-      afl_log::error(name, $sformatf("%s: model gives 0x%0h, expected 0x%0h", what, seen, expected));
+      afl_log::error(name, $sformatf("%s: model gives 0x%0h, expected 0x%0h", what, seen, expected
+                     ));
   endfunction
 
   virtual task run();
@@ -623,8 +644,14 @@ class afl_color_accuracy_test extends afl_color_test;
     $fdisplay(file, "regions %0d %0d %0d %0d", color.lt_end, color.mt_start, color.mt_end,
               color.ht_start);
     for (int r = 0; r < 3; r++)
-    $fdisplay(file, "weights %0d %0d %0d %0d", r, color.cc_weight0[r], color.cc_weight1[r],
-              color.cc_threshold[r]);
+      $fdisplay(
+          file,
+          "weights %0d %0d %0d %0d",
+          r,
+          color.cc_weight0[r],
+          color.cc_weight1[r],
+          color.cc_threshold[r]
+      );
     $fdisplay(file, "oetf %0d %0d %0d %0d", job.color.oetf_interp, job.color.oetf_mirror,
               job.color.oetf_fp_norm, job.color.oetf_noise_threshold);
     dump_matrix(file, "fitp_csc0", color.fitp_csc0);
@@ -639,14 +666,14 @@ class afl_color_accuracy_test extends afl_color_test;
 
     // input word, block output word, model output word
     for (int unsigned y = 0; y < HEIGHT; y++)
-    for (int unsigned x = 0; x < WIDTH; x++) begin
-      afl_addr_t source = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
-      afl_addr_t output_address = afl_addr_t'(job.out_addr + y * job.out_pitch + 4 * x);
-      bit [31:0] model_word;
-      for (int i = 0; i < 4; i++) model_word[8*i+:8] = predicted[afl_addr_t'(output_address + i)];
-      $fdisplay(file, "pixel %08h %08h %08h", read_word(source, 1'b0),
-                read_word(output_address, 1'b1), model_word);
-    end
+      for (int unsigned x = 0; x < WIDTH; x++) begin
+        afl_addr_t source = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
+        afl_addr_t output_address = afl_addr_t'(job.out_addr + y * job.out_pitch + 4 * x);
+        bit [31:0] model_word;
+        for (int i = 0; i < 4; i++) model_word[8*i+:8] = predicted[afl_addr_t'(output_address+i)];
+        $fdisplay(file, "pixel %08h %08h %08h", read_word(source, 1'b0), read_word(
+                  output_address, 1'b1), model_word);
+      end
     $fclose(file);
   endtask
 
@@ -662,7 +689,8 @@ class afl_color_accuracy_test extends afl_color_test;
       for (int k = 0; k < 16; k++) line = {line, $sformatf(" %0d", curve.lns[c][k])};
       $fdisplay(file, "%s", line);
       line = $sformatf("entries %s %0d", label, c);
-      for (int unsigned i = 0; i < curve.size; i++) line = {line, $sformatf(" %04h", curve.value[c][i])};
+      for (int unsigned i = 0; i < curve.size; i++)
+      line = {line, $sformatf(" %04h", curve.value[c][i])};
       $fdisplay(file, "%s", line);
     end
   endfunction
@@ -677,11 +705,11 @@ class afl_color_accuracy_test extends afl_color_test;
 
     // every 10-bit code on every channel, a hundred times
     for (int unsigned y = 0; y < HEIGHT; y++)
-    for (int unsigned x = 0; x < WIDTH; x++) begin
-      bit [31:0] word = source_word(y * WIDTH + x);
-      afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
-      for (int i = 0; i < 4; i++) sb.image.poke(afl_addr_t'(address + i), word[8*i+:8]);
-    end
+      for (int unsigned x = 0; x < WIDTH; x++) begin
+        bit [31:0] word = source_word(y * WIDTH + x);
+        afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
+        for (int i = 0; i < 4; i++) sb.image.poke(afl_addr_t'(address + i), word[8*i+:8]);
+      end
     ring(job);
     check_report(job, END_DONE);
     env.mem.wait_idle(10000);
@@ -721,8 +749,8 @@ class afl_color_lut_corners_test extends afl_color_test;
     color.eotf.fill(shape);
 
     // the inverse path mirrors negative ICtCp values through the inverse PQ curve
-    color.fitp_lut_en = 1'b1;
-    color.fitp_mirror = mirror;
+    color.fitp_lut_en  = 1'b1;
+    color.fitp_mirror  = mirror;
     color.fitp_fp_norm = 32'h8000_0000;
     color.bitp_csc0_en = 1'b1;
     afl_slot_color::set_identity(color.bitp_csc0);
@@ -778,11 +806,11 @@ class afl_color_overflow_test extends afl_color_test;
     color.fitp_csc0[8] = 65536;
     color.fitp_csc0[9] = -65536;
     afl_slot_color::set_identity(color.bitp_csc1);
-    color.bitp_csc1[0] = 20 * 65536;
+    color.bitp_csc1[0]  = 20 * 65536;
     color.bitp_csc1[10] = 0;
-    color.bitp_csc1[9] = 65536;
-    color.bitp_csc1[8] = 65536;
-    job.color.ocsc0_en = 1'b1;
+    color.bitp_csc1[9]  = 65536;
+    color.bitp_csc1[8]  = 65536;
+    job.color.ocsc0_en  = 1'b1;
     afl_slot_color::set_identity(job.color.ocsc0);
     job.color.ocsc0[0] = 25 * 65536;
     job.color.ocsc0[5] = -25 * 65536;
@@ -792,12 +820,20 @@ class afl_color_overflow_test extends afl_color_test;
   // Source components from small to the largest finite, with the odd infinity
   function void fill_source(afl_job job);
     afl_slot_cfg slot = job.slots[0];
-    bit [15:0] values[8] = '{16'h3C00, 16'h5000, 16'h7000, 16'h7BFF, 16'h2000, 16'hBC00, 16'h0000,
-                             16'h6400};
+    bit [15:0] values[8] = '{
+        16'h3C00,
+        16'h5000,
+        16'h7000,
+        16'h7BFF,
+        16'h2000,
+        16'hBC00,
+        16'h0000,
+        16'h6400
+    };
     for (int unsigned y = 0; y < 16; y++)
     for (int unsigned x = 0; x < 64; x++)
     for (int unsigned c = 0; c < 4; c++) begin
-      bit [15:0] half = c == 3 ? 16'h3C00 : values[(x + 3 * y + c) % 8];
+      bit [15:0] half = c == 3 ? 16'h3C00 : values[(x+3*y+c)%8];
       afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 8 * x + 2 * c);
       sb.image.poke(address, half[7:0]);
       sb.image.poke(afl_addr_t'(address + 1), half[15:8]);
@@ -808,8 +844,13 @@ class afl_color_overflow_test extends afl_color_test;
     string modes[3] = '{"KEEP", "SET_ZERO", "CLIP"};
     for (int unsigned mode = 0; mode < 3; mode++) begin
       for (int unsigned out = 0; out < 2; out++) begin
-        afl_job job = overflow_job($sformatf("%s to %s", modes[mode], out ? "FP16" : "ARGB8"),
-                                   2'(mode), out ? FMT_RGBA16F : FMT_A8R8G8B8);
+        afl_job job = overflow_job(
+            $sformatf(
+                "%s to %s", modes[mode], out ? "FP16" : "ARGB8"
+            ),
+            2'(mode),
+            out ? FMT_RGBA16F : FMT_A8R8G8B8
+        );
         prepare(job);
         fill_source(job);
         ring(job);
@@ -971,10 +1012,10 @@ class afl_color_table_abort_test extends afl_color_table_test;
 
     // the next job has other tone curves for the same slots
     foreach (next.slots[s])
-    if (next.slots[s].enable) begin
-      afl_tone_shape shape = new(1.0, 0.45 + 0.1 * s);
-      next.slots[s].color.tone.fill(shape);
-    end
+      if (next.slots[s].enable) begin
+        afl_tone_shape shape = new(1.0, 0.45 + 0.1 * s);
+        next.slots[s].color.tone.fill(shape);
+      end
     run_color_job(next);
   endtask
 endclass
@@ -1013,10 +1054,10 @@ class afl_color_table_error_test extends afl_color_table_test;
     env.apb.write_check(REG_IRQ_RAW, 32'h1F);
     env.mem.clear_errors();
     foreach (next.slots[s])
-    if (next.slots[s].enable) begin
-      afl_tone_shape shape = new(1.0, 0.4 + 0.1 * s);
-      next.slots[s].color.tone.fill(shape);
-    end
+      if (next.slots[s].enable) begin
+        afl_tone_shape shape = new(1.0, 0.4 + 0.1 * s);
+        next.slots[s].color.tone.fill(shape);
+      end
     run_color_job(next);
   endtask
 endclass
@@ -1051,12 +1092,12 @@ class afl_color_curves_4layer_test extends afl_color_table_test;
     env.perf.stop("color_curves_4layer");
     if (!seen) afl_log::error(name, "no completion interrupt");
     cycles = env.perf.cycles("color_curves_4layer");
-    rate = cycles == 0 ? 0.0 : real'(LAYERS * WIDTH * HEIGHT) / real'(cycles);
+    rate   = cycles == 0 ? 0.0 : real'(LAYERS * WIDTH * HEIGHT) / real'(cycles);
     env.perf.report("color_pixel_layers_per_clock", rate);
     env.perf.report_cycles("color_curves_4layer");
     if (rate < TARGET)
-      afl_log::error(name, $sformatf("%0.3f pixel-layers per clock, below the target of %0.1f", rate,
-                                     TARGET));
+      afl_log::error(name, $sformatf(
+                     "%0.3f pixel-layers per clock, below the target of %0.1f", rate, TARGET));
     env.apb.write_check(REG_IRQ_MASK, 32'h0);
     finish_color_job(job);
   endtask
@@ -1078,7 +1119,8 @@ class afl_color_stage_ladder_test extends afl_color_test;
       bit [9:0] value[3];
       bit [31:0] word;
       afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
-      foreach (value[c]) value[c] = $urandom_range(2, 0) == 0 ? 10'($urandom_range(40, 0)) : 10'($urandom());
+      foreach (value[c])
+      value[c] = $urandom_range(2, 0) == 0 ? 10'($urandom_range(40, 0)) : 10'($urandom());
       word = {2'b11, value[0], value[1], value[2]};
       for (int i = 0; i < 4; i++) sb.image.poke(afl_addr_t'(address + i), word[8*i+:8]);
     end
@@ -1086,19 +1128,26 @@ class afl_color_stage_ladder_test extends afl_color_test;
 
   virtual task run();
     string steps[9] = '{
-        "EOTF", "RGB to LMS", "PQ and inverse PQ", "L'M'S' to ICtCp", "ICtCp to L'M'S'",
-        "LMS to RGB", "tone map", "OETF", "tone map without colour correction"
+        "EOTF",
+        "RGB to LMS",
+        "PQ and inverse PQ",
+        "L'M'S' to ICtCp",
+        "ICtCp to L'M'S'",
+        "LMS to RGB",
+        "tone map",
+        "OETF",
+        "tone map without colour correction"
     };
     foreach (steps[n]) begin
       afl_job job = pq_job(steps[n], 64, 16);
       afl_slot_color color = job.slots[0].color;
       color.fitp_csc0_en = n >= 1;
-      color.fitp_lut_en = n >= 2;
-      color.bitp_lut_en = n >= 2;
+      color.fitp_lut_en  = n >= 2;
+      color.bitp_lut_en  = n >= 2;
       color.fitp_csc1_en = n >= 3;
       color.bitp_csc0_en = n >= 4;
       color.bitp_csc1_en = n >= 5;
-      color.tone_map_en = n >= 6;
+      color.tone_map_en  = n >= 6;
       if (n < 7) begin
         job.color.oetf_en = 1'b0;
         job.color.source = OUTHUB_OCSC0;
@@ -1137,15 +1186,15 @@ class afl_color_eotf_points_test extends afl_color_stage_ladder_test;
     color.eotf_en = 1'b1;
     color.eotf_valid = 10'(CURVE_ENTRIES);
     foreach (color.eotf.value[c, i])
-    color.eotf.value[c][i] = afl_color_math::to_half(real'(i) * real'(i) * real'(i) / 16777216.0);
+      color.eotf.value[c][i] = afl_color_math::to_half(real'(i) * real'(i) * real'(i) / 16777216.0);
     prepare(job);
     for (int unsigned y = 0; y < 16; y++)
-    for (int unsigned x = 0; x < 64; x++) begin
-      bit [9:0] code = 10'(y * 64 + x);
-      bit [31:0] word = {2'b11, code, 10'(1023 - code), 10'(code / 2)};
-      afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
-      for (int i = 0; i < 4; i++) sb.image.poke(afl_addr_t'(address + i), word[8*i+:8]);
-    end
+      for (int unsigned x = 0; x < 64; x++) begin
+        bit [9:0] code = 10'(y * 64 + x);
+        bit [31:0] word = {2'b11, code, 10'(1023 - code), 10'(code / 2)};
+        afl_addr_t address = afl_addr_t'(slot.plane_addr[0] + y * slot.plane_pitch[0] + 4 * x);
+        for (int i = 0; i < 4; i++) sb.image.poke(afl_addr_t'(address + i), word[8*i+:8]);
+      end
     ring(job);
     finish_color_job(job);
     show_differences(job, 200);

@@ -71,9 +71,16 @@ class afl_yuv_planes;
 
   // ffmpeg repacks the other layout of the same depth and subsampling into this format
   function bit ffmpeg_pack(string stem, ref bit [7:0] packed_bytes[$], output string message);
-    bit [9:0] other = afl_yuv_format::code(afl_yuv_format::depth(format),
-                                           !afl_yuv_format::planar(format),
-                                           afl_yuv_format::subsampling(format));
+    bit [9:0] other = afl_yuv_format::code(
+        afl_yuv_format::depth(
+            format
+        ),
+        !afl_yuv_format::planar(
+            format
+        ),
+        afl_yuv_format::subsampling(
+            format)
+    );
     bit [7:0] input_bytes[$];
     bit [7:0] expected[$];
     string command;
@@ -85,11 +92,15 @@ class afl_yuv_planes;
     end
     command = $sformatf(
         "ffmpeg -v error -y -f rawvideo -pix_fmt %s -s %0dx%0d -i %s.in -f rawvideo -pix_fmt %s %s.out",
-        afl_yuv_format::ffmpeg_name(other),
+        afl_yuv_format::ffmpeg_name(
+            other
+        ),
         width,
         height,
         stem,
-        afl_yuv_format::ffmpeg_name(format),
+        afl_yuv_format::ffmpeg_name(
+            format
+        ),
         stem
     );
     status = $system(command);
@@ -100,14 +111,27 @@ class afl_yuv_planes;
     read_file({stem, ".out"}, packed_bytes);
     pack_layout(format, expected);
     if (packed_bytes.size() != expected.size()) begin
-      message = $sformatf("ffmpeg gave %0d bytes for %s, the layout has %0d", packed_bytes.size(),
-                          afl_yuv_format::ffmpeg_name(format), expected.size());
+      message = $sformatf(
+          "ffmpeg gave %0d bytes for %s, the layout has %0d",
+          packed_bytes.size(),
+          afl_yuv_format::ffmpeg_name(
+              format
+          ),
+          expected.size()
+      );
       return 1'b0;
     end
     foreach (expected[i])
     if (packed_bytes[i] != expected[i]) begin
-      message = $sformatf("ffmpeg's %s differs from the specification's layout at byte %0d: %02h, expected %02h",
-                          afl_yuv_format::ffmpeg_name(format), i, packed_bytes[i], expected[i]);
+      message = $sformatf(
+          "ffmpeg's %s differs from the specification's layout at byte %0d: %02h, expected %02h",
+          afl_yuv_format::ffmpeg_name(
+              format
+          ),
+          i,
+          packed_bytes[i],
+          expected[i]
+      );
       return 1'b0;
     end
     void'($system($sformatf("rm -f %s.in %s.out", stem, stem)));
@@ -163,10 +187,10 @@ virtual class afl_yuv_test extends afl_color_test;
     };
     real y_offset = -4096.0 / 65536.0 * luma;
     afl_slot_color::set_matrix(color.fmt_mat, rows);
-    color.fmt_mat[3] = afl_color_math::to_s5_16(y_offset - 0.5 * 1.5748 * chroma);
-    color.fmt_mat[7] = afl_color_math::to_s5_16(y_offset + 0.5 * (0.4681 + 0.1873) * chroma);
+    color.fmt_mat[3]  = afl_color_math::to_s5_16(y_offset - 0.5 * 1.5748 * chroma);
+    color.fmt_mat[7]  = afl_color_math::to_s5_16(y_offset + 0.5 * (0.4681 + 0.1873) * chroma);
     color.fmt_mat[11] = afl_color_math::to_s5_16(y_offset - 0.5 * 1.8556 * chroma);
-    color.fmt_mat_en = 1'b1;
+    color.fmt_mat_en  = 1'b1;
   endfunction
 
   // Replaces the random planes of a placed and loaded YUV slot with ffmpeg's packing
@@ -179,8 +203,9 @@ virtual class afl_yuv_test extends afl_color_test;
     int unsigned offset = 0;
     void'($value$plusargs("dump_dir=%s", directory));
     files++;
-    if (!planes.ffmpeg_pack($sformatf("%s/%s_%0d_%0d", directory, name, files, $urandom()), bytes,
-                            message)) begin
+    if (!planes.ffmpeg_pack(
+            $sformatf("%s/%s_%0d_%0d", directory, name, files, $urandom()), bytes, message
+        )) begin
       afl_log::error(name, $sformatf("%s slot %0d: %s", job.name, index, message));
       return;
     end
@@ -217,12 +242,27 @@ virtual class afl_yuv_test extends afl_color_test;
       if (!slot.enable || !afl_yuv_format::is_yuv(slot.format)) continue;
       afl_log::info(name, $sformatf(
                     "%s slot %0d: %s siting %0d/%0d lengths %0d/%0d override %0d clamp mode %0d 8-bit %0d pad mode %0d matrix %0d planes %010h %010h %010h pitches %0d %0d %0d",
-                    job.name, s, afl_yuv_format::ffmpeg_name(slot.format), slot.yuv.siting_x,
-                    slot.yuv.siting_y, slot.yuv.length_x, slot.yuv.length_y, slot.yuv.coeff_override,
-                    slot.yuv.output_clamp_mode, slot.yuv.clamp_8bit, slot.bit_pad_mode,
-                    slot.color.fmt_mat_en, slot.plane_addr[0], slot.plane_addr[1],
-                    slot.plane_addr[2], slot.plane_pitch[0], slot.plane_pitch[1],
-                    slot.plane_pitch[2]));
+                    job.name,
+                    s,
+                    afl_yuv_format::ffmpeg_name(
+                        slot.format
+                    ),
+                    slot.yuv.siting_x,
+                    slot.yuv.siting_y,
+                    slot.yuv.length_x,
+                    slot.yuv.length_y,
+                    slot.yuv.coeff_override,
+                    slot.yuv.output_clamp_mode,
+                    slot.yuv.clamp_8bit,
+                    slot.bit_pad_mode,
+                    slot.color.fmt_mat_en,
+                    slot.plane_addr[0],
+                    slot.plane_addr[1],
+                    slot.plane_addr[2],
+                    slot.plane_pitch[0],
+                    slot.plane_pitch[1],
+                    slot.plane_pitch[2]
+                    ));
     end
   endfunction
 
@@ -272,7 +312,7 @@ class afl_yuv_formats_test extends afl_yuv_test;
     job.out_height = 44;
     job.out_format = out_format == 0 ? FMT_A2R10G10B10 : (out_format == 1 ? FMT_RGBA16F : FMT_A8B8G8R8);
     job.set_target(0, 0, job.out_width, job.out_height);
-    job.round_mode = 2'($urandom_range(2, 0));
+    job.round_mode   = 2'($urandom_range(2, 0));
     job.background_g = 16'h3400;
     make_yuv_layer(job, 0, format, img_width, img_height, src_x, src_y, even(
                    $urandom_range(8, 0), across), even($urandom_range(4, 0), down), width, height,
@@ -286,10 +326,10 @@ class afl_yuv_formats_test extends afl_yuv_test;
   virtual task run();
     int unsigned depths[4] = '{8, 10, 12, 16};
     for (int unsigned round = 0; round < 1; round++)
-    foreach (depths[d])
-    for (int unsigned planar = 0; planar < 2; planar++)
-    for (int unsigned variant = 0; variant < 3; variant++)
-    run_yuv_job(format_job(afl_yuv_format::code(depths[d], planar, variant), round));
+      foreach (depths[d])
+        for (int unsigned planar = 0; planar < 2; planar++)
+          for (int unsigned variant = 0; variant < 3; variant++)
+            run_yuv_job(format_job(afl_yuv_format::code(depths[d], planar, variant), round));
   endtask
 endclass
 
@@ -319,39 +359,40 @@ class afl_yuv_partial_420_test extends afl_yuv_test;
   virtual task run();
     bit [9:0] formats[2] = '{10'd67, 10'd81};
     foreach (formats[f])
-    for (int unsigned shape = 0; shape < 4; shape++) begin
-      afl_job job = new_job($sformatf("%s line shape %0d", afl_yuv_format::ffmpeg_name(formats[f]),
-                                      shape));
-      afl_slot_cfg slot;
-      job.out_width = 70;
-      job.out_height = 36;
-      job.out_format = FMT_A2R10G10B10;
-      job.set_target(0, 0, 70, 36);
+      for (int unsigned shape = 0; shape < 4; shape++) begin
+        afl_job job = new_job(
+            $sformatf("%s line shape %0d", afl_yuv_format::ffmpeg_name(formats[f]), shape)
+        );
+        afl_slot_cfg slot;
+        job.out_width  = 70;
+        job.out_height = 36;
+        job.out_format = FMT_A2R10G10B10;
+        job.set_target(0, 0, 70, 36);
 
-      // 66x34 image in 68x35 padded luma, so the chroma planes end in a row of one luma row
-      make_yuv_layer(job, 0, formats[f], 66, 34, 0, 0, 2, 0, 66, 34, 2, 1);
-      slot = job.slots[0];
-      slot.line_shape = 3'(shape);
-      slot.yuv.length_x = 2'd2;
-      slot.yuv.length_y = 2'd2;
-      slot.yuv.siting_y = 2'd2;
-      bt709(slot.color);
-      job.place(heap);
+        // 66x34 image in 68x35 padded luma, so the chroma planes end in a row of one luma row
+        make_yuv_layer(job, 0, formats[f], 66, 34, 0, 0, 2, 0, 66, 34, 2, 1);
+        slot = job.slots[0];
+        slot.line_shape = 3'(shape);
+        slot.yuv.length_x = 2'd2;
+        slot.yuv.length_y = 2'd2;
+        slot.yuv.siting_y = 2'd2;
+        bt709(slot.color);
+        job.place(heap);
 
-      // pitches with 64 bytes of slack past the last read word, which nothing may read
-      for (int unsigned p = 0; p < slot.plane_count(); p++) begin
-        slot.plane_pitch[p] = 32'((slot.plane_row_bytes(p) + 31) / 32 * 32 + 64);
-        slot.plane_addr[p] = heap.alloc(longint'(slot.plane_pitch[p]) * slot.plane_rows(p));
+        // pitches with 64 bytes of slack past the last read word, which nothing may read
+        for (int unsigned p = 0; p < slot.plane_count(); p++) begin
+          slot.plane_pitch[p] = 32'((slot.plane_row_bytes(p) + 31) / 32 * 32 + 64);
+          slot.plane_addr[p]  = heap.alloc(longint'(slot.plane_pitch[p]) * slot.plane_rows(p));
+        end
+        job.load(sb.image);
+        load_planes(job, 0);
+        add_row_guards(job);
+        job.print();
+        print_yuv(job);
+        ring(job);
+        finish_color_job(job);
+        show_differences(job);
       end
-      job.load(sb.image);
-      load_planes(job, 0);
-      add_row_guards(job);
-      job.print();
-      print_yuv(job);
-      ring(job);
-      finish_color_job(job);
-      show_differences(job);
-    end
   endtask
 endclass
 
@@ -365,7 +406,7 @@ class afl_yuv_config_errors_test extends afl_yuv_test;
 
   function afl_job base_job(string job_name, bit [9:0] format);
     afl_job job = new_job(job_name);
-    job.out_width = 40;
+    job.out_width  = 40;
     job.out_height = 16;
     job.set_target(0, 0, 40, 16);
     make_yuv_layer(job, 0, format, 32, 12, 0, 0, 0, 0, 32, 12);
@@ -385,7 +426,7 @@ class afl_yuv_config_errors_test extends afl_yuv_test;
       end
       "4:2:2 odd source right": slot.src_right = 32'h1F_0000;
       "4:2:2 odd destination left": begin
-        slot.dst_left = 3;
+        slot.dst_left  = 3;
         slot.dst_right = 35;
       end
       "chroma plane misaligned": slot.plane_addr[1] = afl_addr_t'(slot.plane_addr[1] + 16);
@@ -457,7 +498,7 @@ class afl_yuv_perf_4layer_test extends afl_yuv_test;
     bit seen;
     longint unsigned cycles;
     real rate;
-    job.out_width = WIDTH;
+    job.out_width  = WIDTH;
     job.out_height = HEIGHT;
     job.out_format = FMT_A8R8G8B8;
     job.set_target(0, 0, WIDTH, HEIGHT);
@@ -483,11 +524,12 @@ class afl_yuv_perf_4layer_test extends afl_yuv_test;
     env.perf.stop(job.name);
     if (!seen) afl_log::error(name, "no completion interrupt");
     cycles = env.perf.cycles(job.name);
-    rate = cycles == 0 ? 0.0 : real'(LAYERS * WIDTH * HEIGHT) / real'(cycles);
+    rate   = cycles == 0 ? 0.0 : real'(LAYERS * WIDTH * HEIGHT) / real'(cycles);
     $display("RESULT yuv_pixel_layers_per_clock_%s %0.3f", label, rate);
     if (rate < TARGET)
-      afl_log::error(name, $sformatf("%s: %0.3f pixel-layers per clock, below the target of %0.1f",
-                                     label, rate, TARGET));
+      afl_log::error(
+          name, $sformatf(
+          "%s: %0.3f pixel-layers per clock, below the target of %0.1f", label, rate, TARGET));
     env.apb.write_check(REG_IRQ_MASK, 32'h0);
     finish_color_job(job);
   endtask
