@@ -75,10 +75,12 @@ def main():
     control = [k for k, r in keyed.items() if r[6] == "control"]
     data = [k for k, r in keyed.items() if r[6] == "data"]
     picks = shuf(control, control_count) + shuf(data, data_count)
+    # New rows number on from the highest id, because rows whose line is gone leave the table
     existing = 0
     if os.path.isfile(TABLE):
         with open(TABLE) as f:
-            existing = sum(1 for l in f if l.strip() and not l.startswith("#"))
+            ids = [int(l.split("\t", 1)[0][1:]) for l in f if l.strip() and not l.startswith("#")]
+        existing = max(ids, default=0)
     with open(TABLE, "a") as f:
         if existing == 0:
             f.write("# Deliberate test bugs for the mutant runs: each row is applied to a copy of the RTL,\n"
