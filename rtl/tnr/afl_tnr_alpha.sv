@@ -56,8 +56,13 @@ module afl_tnr_alpha
   logic [5:0] weight_luma;
   logic [4:0] weight_chroma;
   logic [8:0][19:0] term_q;
-  assign weight_luma   = tnr_cfg.sad.weight_luma;
-  assign weight_chroma = weight_luma > 6'd32 ? 5'd0 : 5'((6'd32 - weight_luma) >> 1);
+  // The weights hold still for the job, so we register them to keep the
+  // subtraction out of the multiply stage
+  always_ff @(posedge clk) begin
+    weight_luma <= tnr_cfg.sad.weight_luma;
+    weight_chroma <= tnr_cfg.sad.weight_luma > 6'd32 ? 5'd0 :
+        5'((6'd32 - tnr_cfg.sad.weight_luma) >> 1);
+  end
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < 9; p++) begin
