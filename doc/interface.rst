@@ -1162,11 +1162,12 @@ Input and surfaces
 TNR works on the whole output image, W = ``OutImgWidth`` + 1 by
 H = ``OutImgHeight`` + 1, which is why it requires the target to equal the
 image. Its input at pixel (x, y) is the R, G and B value of the stage named by
-``TnrSrcSel``. Those stages still carry FP16 (OCSC0, the OETF and OCSC1 are in
-bypass), and TNR turns each value v into a 16-bit code: NaN and negative
-values give 0, values of 1.0 and above give 65535, and otherwise the code is
-v x 65535 rounded to nearest, ties to even (0.5 gives 32768). Alpha is not
-used.
+``TnrSrcSel``. With ``OetfEn`` set and ``TnrSrcSel`` OETF or OCSC1, that value
+is already a 16-bit code and TNR takes it as it is. Otherwise the stage
+carries FP16, and TNR turns each value v into a 16-bit code: NaN and
+negative values give 0, values of 1.0 and above give 65535, and otherwise
+the code is v x 65535 rounded to nearest, ties to even (0.5 gives 32768).
+Alpha is not used.
 
 Channel 1 (G, or Y) is the luma channel, and channels 0 and 2 (R and B, or
 V and U) are chroma channels: each uses the luma or chroma parameters below.

@@ -195,26 +195,27 @@ module afl_tnr
   logic intake_busy;
 
   afl_tnr_intake u_intake (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
-      .height        (height),
-      .apron_addr    (tnr_cfg.apron_addr[ADDR_W-1:0]),
-      .apron_pitch   (tnr_cfg.apron_pitch),
-      .tap_valid     (tap_valid),
-      .tap_ready     (tap_ready),
-      .tap_data      (tap_data),
-      .open_count    (intake_limit),
-      .walk_started  (walk_started),
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .height(height),
+      .codes_in(desc.out.ctrl.oetf_en && desc.out.hub.tnr_src inside {OUTHUB_OETF, OUTHUB_OCSC1}),
+      .apron_addr(tnr_cfg.apron_addr[ADDR_W-1:0]),
+      .apron_pitch(tnr_cfg.apron_pitch),
+      .tap_valid(tap_valid),
+      .tap_ready(tap_ready),
+      .tap_data(tap_data),
+      .open_count(intake_limit),
+      .walk_started(walk_started),
       .received_count(received_count),
-      .busy          (intake_busy),
-      .wr_en         (cur_wr_en),
-      .wr_bank       (cur_wr_bank),
-      .wr_addr       (cur_wr_addr),
-      .wr_data       (cur_wr_data),
-      .seg_valid     (apron_seg_valid),
-      .seg_ready     (apron_seg_ready),
-      .seg           (apron_seg)
+      .busy(intake_busy),
+      .wr_en(cur_wr_en),
+      .wr_bank(cur_wr_bank),
+      .wr_addr(cur_wr_addr),
+      .wr_data(cur_wr_data),
+      .seg_valid(apron_seg_valid),
+      .seg_ready(apron_seg_ready),
+      .seg(apron_seg)
   );
 
   // Window

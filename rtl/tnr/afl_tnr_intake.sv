@@ -10,6 +10,7 @@ module afl_tnr_intake
     input  logic                      rst_n,
     input  logic                      clear,
     input  afl_coord_t                height,
+    input  logic                      codes_in,        // the tap carries 16-bit codes, not FP16
     input  logic         [ADDR_W-1:0] apron_addr,
     input  logic         [      31:0] apron_pitch,
     // Tap
@@ -117,6 +118,7 @@ module afl_tnr_intake
   // Stage 1
   logic s1_valid_q;
   scaled_t [3:0][CHANNELS-1:0] s1_scaled_q;
+  tnr_quad_t s1_raw_q;
   logic s1_slot_q;
   logic [5:0] s1_win_row_q;
   logic [3:0] s1_quad_q;
@@ -145,6 +147,7 @@ module afl_tnr_intake
       for (int k = 0; k < 4; k++) begin
         for (int c = 0; c < CHANNELS; c++) begin
           s1_scaled_q[k][c] <= to_scaled(in_item.pixel[k][c]);
+          s1_raw_q[k][c] <= in_item.pixel[k][c];
         end
       end
       s1_slot_q <= tile_q[0];
@@ -164,7 +167,7 @@ module afl_tnr_intake
   always_comb begin
     for (int k = 0; k < 4; k++) begin
       for (int c = 0; c < CHANNELS; c++) begin
-        codes[k][c] = to_code(s1_scaled_q[k][c]);
+        codes[k][c] = codes_in ? s1_raw_q[k][c] : to_code(s1_scaled_q[k][c]);
       end
     end
   end
