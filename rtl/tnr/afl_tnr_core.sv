@@ -60,9 +60,14 @@ module afl_tnr_core
   logic ten_bit;
   logic truncate;
   afl_format_e format;
-  assign format   = tnr_cfg.out.pixel_format;
-  assign ten_bit  = format == FMT_A2R10G10B10;
-  assign truncate = tnr_cfg.out.round_mode == ROUND_TRUNC;
+  assign format = tnr_cfg.out.pixel_format;
+
+  // Job settings that steer the blend's code stages, registered like the
+  // SAD weights
+  always_ff @(posedge clk) begin
+    ten_bit  <= format == FMT_A2R10G10B10;
+    truncate <= tnr_cfg.out.round_mode == ROUND_TRUNC;
+  end
 
   logic [3:0][CHANNELS-1:0][9:0] code;
   alpha_t [3:0] stored;
