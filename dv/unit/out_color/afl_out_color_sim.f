@@ -1,5 +1,4 @@
 rtl/pkg/afl_pkg.sv
-rtl/tnr/afl_tnr_pkg.sv
 rtl/common/fp16/afl_fp16_pkg.sv
 rtl/common/color/afl_color_pkg.sv
 rtl/if/afl_cfg_if.sv
@@ -9,9 +8,6 @@ rtl/if/afl_rd_client_if.sv
 rtl/if/afl_tbl_wr_if.sv
 rtl/if/afl_status_if.sv
 rtl/common/afl_skid.sv
-rtl/common/afl_fifo.sv
-rtl/common/afl_arb_rr.sv
-rtl/common/afl_ram_sp.sv
 rtl/common/afl_ram_pkg.sv
 rtl/common/afl_ram_1r1w.sv
 rtl/common/macros/afl_macro_1r1w_model.sv
@@ -41,17 +37,3 @@ rtl/out_color/afl_out_clamp.sv
 rtl/out_color/afl_out_color.sv
 rtl/out_color/afl_out_color_chk.sv
 rtl/out_color/afl_out_color_bind.sv
-rtl/tnr/afl_tnr_rd_rows.sv
-rtl/tnr/afl_tnr_fetch.sv
-rtl/tnr/afl_tnr_intake.sv
-rtl/tnr/afl_tnr_window.sv
-rtl/tnr/afl_tnr_walk.sv
-rtl/tnr/afl_tnr_alpha.sv
-rtl/tnr/afl_tnr_bilateral.sv
-rtl/tnr/afl_tnr_blend.sv
-rtl/tnr/afl_tnr_core.sv
-rtl/tnr/afl_tnr_pack.sv
-rtl/tnr/afl_tnr_writer.sv
-rtl/tnr/afl_tnr.sv
-rtl/tnr/afl_tnr_chk.sv
-rtl/tnr/afl_tnr_bind.sv

@@ -1,4 +1,4 @@
-// Unit test of afl_out_color and the TNR shell
+// Unit test of afl_out_color with a TNR tap sink
 module tb_afl_out_color;
   import afl_pkg::*;
 
@@ -15,11 +15,6 @@ module tb_afl_out_color;
   afl_stream_if #(.T(afl_drain_t)) drain (.clk(clk));
   afl_stream_if #(.T(afl_tnr_tap_t)) tap (.clk(clk));
   afl_wr_client_if out_wr (.clk(clk));
-  afl_wr_client_if tnr_wr (.clk(clk));
-  afl_wr_client_if alpha_wr (.clk(clk));
-  afl_rd_client_if prev_rd (.clk(clk));
-  afl_rd_client_if alpha_rd (.clk(clk));
-  afl_rd_client_if apron_rd (.clk(clk));
   afl_tbl_wr_if tbl (.clk(clk));
   afl_status_if status (.clk(clk));
 
@@ -34,18 +29,6 @@ module tb_afl_out_color;
       .status  (status.out_color)
   );
 
-  afl_tnr u_tnr (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg.unit),
-      .tap_in  (tap.sink),
-      .prev_rd (prev_rd.client),
-      .alpha_rd(alpha_rd.client),
-      .apron_rd(apron_rd.client),
-      .tnr_wr  (tnr_wr.client),
-      .alpha_wr(alpha_wr.client),
-      .status  (status.tnr)
-  );
 
   initial begin
     clk = 1'b0;
@@ -60,28 +43,11 @@ module tb_afl_out_color;
   assign tbl.index = '0;
   assign tbl.data = '0;
   assign out_wr.fence_done = 1'b0;
-  assign tnr_wr.seg_ready = 1'b1;
-  assign tnr_wr.fence_done = 1'b0;
-  assign alpha_wr.seg_ready = 1'b1;
-  assign alpha_wr.fence_done = 1'b0;
-  assign prev_rd.req_ready = 1'b1;
-  assign prev_rd.resp_valid = 1'b0;
-  assign prev_rd.resp_data = '0;
-  assign prev_rd.resp_tag = '0;
-  assign prev_rd.resp_last = 1'b0;
-  assign prev_rd.resp_err = 1'b0;
-  assign alpha_rd.req_ready = 1'b1;
-  assign alpha_rd.resp_valid = 1'b0;
-  assign alpha_rd.resp_data = '0;
-  assign alpha_rd.resp_tag = '0;
-  assign alpha_rd.resp_last = 1'b0;
-  assign alpha_rd.resp_err = 1'b0;
-  assign apron_rd.req_ready = 1'b1;
-  assign apron_rd.resp_valid = 1'b0;
-  assign apron_rd.resp_data = '0;
-  assign apron_rd.resp_tag = '0;
-  assign apron_rd.resp_last = 1'b0;
-  assign apron_rd.resp_err = 1'b0;
+
+  // TNR tap sink, ready most of the time
+  always @(negedge clk) begin
+    tap.ready = $urandom_range(0, 3) != 0;
+  end
 
   // -------------------------------------------------------------------------
   // Reference model
@@ -456,7 +422,7 @@ module tb_afl_out_color;
     if (rst_n && status.tile_drained) begin
       tiles_drained++;
     end
-    if (rst_n && !u_tnr.enable && (tap.valid || !status.tnr_idle)) begin
+    if (rst_n && !cfg.cfg.tnr.ctrl.enable && tap.valid) begin
       errors++;
       $error("TNR tap moved while TNR is disabled");
     end
