@@ -27,12 +27,12 @@ First review
      - Four 1:1 layers with their own EOTF and tone curves: copying a 1,025-entry tone curve one entry per cycle takes longer than a 512-cycle pass, so throughput drops to about 2 pixel-layers per clock.
      - high
      - Curve store eight entries wide, working sets written eight entries per clock and banked by entry index (at most 129 cycles per copy).
-     - Not written yet: needs the tone-map stages (throughput test with four tone-mapped layers).
+     - ``color_curves_4layer``: four 1:1 layers with their own EOTF and tone curves, 3.522 pixel-layers per clock.
    * - 2
      - Slot 0's tone curve changes between jobs; a working set still tagged "slot 0" skips the copy and the next job uses the old curve.
      - high
      - Working-set tags are cleared at every job start.
-     - Not written yet: needs the curve stores (back-to-back jobs changing only slot 0's curve).
+     - ``color_curve_change``: back-to-back jobs where only slot 0's curves change; both outputs compared.
    * - 3
      - One tracker entry per burst keeps only 1 or 2 KB in flight for 32Bx8 and 64Bx4 lines, far below the 16 bytes per clock an ARGB8 layer needs at 200 cycles of latency.
      - high
@@ -42,22 +42,22 @@ First review
      - With the set taken from the first word's bank, 128Bx2 and 64Bx4 lines reach only the even sets and two lines of one footprint can share a set, so a shape with one way waits on itself.
      - high
      - Per-shape set functions over all 16 sets, ``{way, word index XOR 1}`` placement for the upper half, at least one way per shape in use.
-     - ``dv/unit/cache`` exhaustive placement and footprint check; top-level job with one way for a shape not written yet.
+     - ``dv/unit/cache`` exhaustive placement and footprint check; ``cache_one_way`` (large and small), NV12 slots against one ARGB8 slot so that its shape gets one way.
    * - 5
      - An NV12 warp with 5-tap vertical chroma upsampling needs six or seven chroma rows per quad, but one footprint has five.
      - high
      - The geometry engine derives the chroma window from the upsampler's reach and issues as many chroma reads as needed.
-     - Not written yet: needs warp and YUV sources.
+     - ``perf_yuv_4layer`` with an affine warp and 5-tap chroma, ``perf_warp_yuv``, the window-coverage assertions of the planes stage checker and ``dv/unit/unpack``.
    * - 6
      - Multi-plane warps need two or three reads per quad, so NV12 warps run at 2.0 or 1.3 pixels per clock.
      - medium
      - Accepted; the rates are stated in the specification and the throughput target is for 1:1 and upscale.
-     - Not written yet: NV12 warp throughput test.
+     - ``perf_warp_yuv``: 1.78 pixels per clock with 2-tap chroma against the stated 2.0, a known failure; ``perf_yuv_4layer`` with a warp gives 1.95 and 1.71.
    * - 7
      - Fetching mesh points only two grid rows ahead leaves 32 to 128 cycles at small spacings and every pass starts without mesh data.
      - medium
      - Mesh reads run at least 256 cycles of walk ahead, and the next pass's first rows are fetched during the current pass.
-     - Not written yet: needs the mesh mode.
+     - ``perf_warp`` at spacings 1, 4 and 16: passes at 4 and 16 run within 2 % of a matrix warp, spacing 1 waits throughout (stated); the rates are a known failure. ``dv/unit/geom`` (``tb_afl_geom_warp``) reports the mesh rate per spacing.
    * - 8
      - TNR with output flip or transpose receives the drain in output order, so its kept columns come from the wrong side.
      - high
@@ -72,7 +72,7 @@ First review
      - A 32Bx8 or 256Bx1 line at the bottom of an NV12 or P010 plane reads kilobytes past the buffer.
      - high
      - Fills are clipped to the plane's padded width and height; taps outside the source are clamped.
-     - Guard regions of the memory model in every top-level test; ``dv/unit/cache`` fill clipping.
+     - Guard regions of the memory model in every top-level test; ``yuv_partial_420`` and ``yuv_smoke`` (NV12 and P010 planes whose last chroma line is partial); ``dv/unit/cache`` fill clipping.
    * - 11
      - A DECERR on job B's prefetched descriptor stops healthy job A, and B may run on garbage.
      - high
