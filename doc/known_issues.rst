@@ -16,10 +16,6 @@ Failing tests
   engine and has not been traced.
 * ``perf_warp_yuv`` (large): an NV12 warp with 2-tap vertical chroma gives
   1.78 pixels per clock with 25 % read stalls, below 90 % of the stated 2.0.
-* ``tnr_transpose`` (large): slot transpose with ``SlotFlipX`` or
-  ``SlotFlipY`` differed from the reference model on the main output, with TNR
-  on or off, when last run before the model's transpose fix was merged; it is
-  kept in the list until a run on the merged tree passes.
 
 Targets
 -------
