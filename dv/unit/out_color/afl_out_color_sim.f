@@ -37,6 +37,3 @@ rtl/out_color/afl_out_clamp.sv
 rtl/out_color/afl_out_color.sv
 rtl/out_color/afl_out_color_chk.sv
 rtl/out_color/afl_out_color_bind.sv
-rtl/tnr/afl_tnr.sv
-rtl/tnr/afl_tnr_chk.sv
-rtl/tnr/afl_tnr_bind.sv
