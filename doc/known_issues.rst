@@ -84,9 +84,9 @@ Not built yet
 Weaknesses found by reasoning or review
 ---------------------------------------
 
-* The top-level TNR tests written with the design run with both TNR blends
-  off, where the TNR frame equals the output. The model-based TNR tests cover
-  the arithmetic (see the test notes for what they reach).
+* The model-based TNR tests (``tnr_model_chain``, ``tnr_model_transpose``)
+  run with the output colour stages bypassed; a TNR source on the OETF or
+  OCSC1 stage is not covered by them.
 * After an abort or error, passes already issued (up to two tiles ahead) still
   read their sources before the job completes, which delays the next job by a
   few thousand cycles.
