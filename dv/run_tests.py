@@ -16,6 +16,7 @@ import concurrent.futures as cf
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -116,11 +117,15 @@ def execute(run):
         for cmd in command(run, workdir):
             log.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
             log.flush()
+            # Each command runs in its own process group, so that a time-out also stops
+            # the compilers and makes that a build started
+            proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                    env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
             try:
-                proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                      timeout=run["timeout"], env=dict(os.environ, TMPDIR="/tmp"))
-                rc = proc.returncode
+                rc = proc.wait(timeout=run["timeout"])
             except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
                 log.write("\nwall-clock time-out after %d s\n" % run["timeout"])
                 rc = "timeout"
             if rc != 0:
