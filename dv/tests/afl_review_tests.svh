@@ -894,11 +894,11 @@ class afl_report_queue_test extends afl_review_test;
   endtask
 
   // Pops at several distances from the job's end with `fill` reports
-  // waiting. The job's length varies by a cycle or two, so each offset is
+  // waiting. The job's length varies by a few cycles, so each offset is
   // corrected by the distance seen last time, and the same edge is tried
-  // three times.
+  // nine times.
   task race(int unsigned duration, int unsigned fill);
-    int targets[10] = '{-3, -2, -1, 0, 1, 2, 0, -1, 0, 1};
+    int targets[16] = '{-3, -2, -1, 0, 1, 2, 0, -1, 0, 1, 0, 0, 1, 0, -1, 0};
     int unsigned same_edge = 0;
     int bias = 1;
     int offset;
