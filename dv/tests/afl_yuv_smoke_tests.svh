@@ -368,8 +368,15 @@ class afl_yuv_config_test extends afl_vpp_test;
     job.make_copy(24, 8);
     job.make_layer(1, FMT_NV12, 24, 8, 0, 0, 0, 0, 24, 8);
     case (case_name)
-      "chroma length 0": job.slots[1].chroma_length_y = 2'd0;
-      "chroma length 3": job.slots[1].chroma_length_x = 2'd3;
+      // The YUV model writes the same descriptor fields after the job's own
+      "chroma length 0": begin
+        job.slots[1].chroma_length_y = 2'd0;
+        job.slots[1].yuv.length_y = 2'd0;
+      end
+      "chroma length 3": begin
+        job.slots[1].chroma_length_x = 2'd3;
+        job.slots[1].yuv.length_x = 2'd3;
+      end
       "odd destination corner": begin
         job.slots[1].dst_left = 16'd1;
         job.slots[1].dst_right = 16'd23;
