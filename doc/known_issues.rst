@@ -104,8 +104,10 @@ Weaknesses found by reasoning or review
   the rounded sum, the NaN payload after FP32, direct mode with an input of
   1.0 or more, and whether lanes filled with the override colour count for
   the colour-stage warnings.
-* The Verilator builds of the whole top level take several minutes; under
-  heavy load they passed the runner's 900 s limit.
+* The Verilator builds of the whole top level (``model_selftest`` and
+  ``blit_1layer`` under Verilator) passed the runner's 900 s limit on a
+  loaded machine in the last full run. Their limit is now 2,400 s; a run of
+  them at that limit has not been seen to finish yet.
 * The mutant table's rows predate most of the new code: four rows were drawn
   on it, and the warp, filter, colour, YUV and TNR units have no share of
   their own yet beyond those.
