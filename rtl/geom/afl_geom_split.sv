@@ -267,7 +267,9 @@ module afl_geom_split
     rec_3.plan.part_lanes = group_3;
     rec_3.plan.part_last = last_3;
     rec_3.plan.transpose = taps_3.transpose;
-    rec_3.plan.col = col_3;
+    for (int lane = 0; lane < PPC; lane++) begin
+      rec_3.plan.col[lane] = WIDE_COL_W'(col_3[lane]);
+    end
     rec_3.plan.row = row_3;
     for (int lane = 0; lane < PPC; lane++) begin
       if (taps_3.whole || group_3[lane]) begin
@@ -276,10 +278,9 @@ module afl_geom_split
       end
     end
     // Vertical taps come from the footprint rows for now, so the strip buffer stays in bypass
-    rec_3.plan.strip_write = 1'b0;
-    rec_3.plan.strip_row   = '0;
-    rec_3.plan.strip_read  = 1'b0;
-    rec_3.plan.strip_first = '0;
+    rec_3.plan.wide = 1'b0;
+    rec_3.plan.wide_right = 1'b0;
+    rec_3.plan.rgroup = 1'b0;
   end
 
   assign enable_back = !req_valid || req_ready;

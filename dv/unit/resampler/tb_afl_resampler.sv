@@ -568,7 +568,7 @@ module tb_afl_resampler;
         int col;
         int row;
         place(slot, col, row);
-        rec.plan.col[lane] = FP_COL_W'(col);
+        rec.plan.col[lane] = WIDE_COL_W'(col);
         rec.plan.row[lane] = FP_ROW_W'(row);
         rec.plan.phase_x[lane] = PHASE_W'($urandom());
         rec.plan.phase_y[lane] = PHASE_W'($urandom());
