@@ -1,8 +1,9 @@
 // Resampler. Each footprint request brings, for the lanes it serves, a tap
 // block per lane; the setup stages pick coefficients and cut the blocks, and
 // one filter per lane and component turns each block into a 20-bit component.
-// A quad leaves after its last request. The pipeline moves as one: every
-// stage advances when the output skid buffer has room.
+// 10-tap filters take a wide pair of requests or two row groups per lane. A
+// quad leaves after its last request. The pipeline moves as one: every stage
+// advances when the output skid buffer has room.
 module afl_resampler
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -16,9 +17,7 @@ module afl_resampler
           afl_tbl_wr_if.sink   tbl
 );
 
-  localparam int unsigned SetupStages = 2;
-  localparam int unsigned BlockStages = 18;
-  localparam int unsigned Stages = SetupStages + BlockStages;
+  localparam int unsigned BlockStages = 19;
   localparam int unsigned Comps = 4;
   localparam int unsigned ColorComps = 3;
 
@@ -38,6 +37,7 @@ module afl_resampler
   assign quad_out_ready = quad_out.ready;
 
   logic enable;
+  logic hold;
 
   // Component input
   logic item_valid;
@@ -52,30 +52,26 @@ module afl_resampler
       .in_ready (comp_in_ready),
       .in_data  (comp_in_data),
       .out_valid(item_valid),
-      .out_ready(enable),
+      .out_ready(enable && !hold),
       .out_data (item)
   );
 
-  logic [Stages-1:0] valid_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else if (enable) begin
-      valid_q <= {valid_q[Stages-2:0], item_valid};
-    end
-  end
-
   // Setup
-  // The record's padding and the strip fields are not read
+  // The record's padding and most of the plan are not read here
   /* verilator lint_off UNUSEDSIGNAL */
   afl_src_rec_t rec_s;
   afl_conv_cfg_t conv_cfg_s;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic valid_s;
+  logic [PPC-1:0] lanes_s;
   logic nofetch_s;
   afl_src_pixel_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0] block_s;
   coef_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0] coef_h_s;
-  coef_t [PPC-1:0][BLOCK-1:0] coef_v_s;
+  coef_t [PPC-1:0][LONG_TAPS-1:0] coef_v_s;
+  logic wide_lead_s;
+  logic wide_join_s;
+  logic long_y_s;
+  logic [PPC-1:0] keep_s;
   logic [PPC-1:0] one_x_s;
   logic [PPC-1:0] one_y_s;
   logic [PPC-1:0][BLOCK_W-1:0] near_row_s;
@@ -87,16 +83,24 @@ module afl_resampler
 
   afl_rsmp_setup u_setup (
       .clk           (clk),
+      .rst_n         (rst_n),
       .enable        (enable),
       .cfg           (cfg),
       .tbl           (tbl),
       .in_valid      (item_valid),
       .in            (item),
+      .in_hold       (hold),
+      .out_valid     (valid_s),
+      .out_lanes     (lanes_s),
       .out_rec       (rec_s),
       .out_nofetch   (nofetch_s),
       .out_block     (block_s),
       .out_coef_h    (coef_h_s),
       .out_coef_v    (coef_v_s),
+      .out_wide_lead (wide_lead_s),
+      .out_wide_join (wide_join_s),
+      .out_long_y    (long_y_s),
+      .out_keep      (keep_s),
       .out_one_x     (one_x_s),
       .out_one_y     (one_y_s),
       .out_near_row  (near_row_s),
@@ -134,6 +138,10 @@ module afl_resampler
           .one_x       (one_x_s[lane]),
           .one_y       (one_y_s[lane]),
           .bypass      (bypass_s),
+          .wide_lead   (wide_lead_s),
+          .wide_join   (wide_join_s),
+          .long_y      (long_y_s),
+          .keep        (keep_s[lane]),
           .near_row    (near_row_s[lane]),
           .near_col    (near_col_s[lane]),
           .adjust      (conv_cfg_s.adjust_factor),
@@ -152,6 +160,15 @@ module afl_resampler
   logic nofetch_f;
   logic [PPC-1:0] part_lanes_f;
   logic part_last_f;
+  logic [BlockStages-1:0] valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (enable) begin
+      valid_q <= {valid_q[BlockStages-2:0], valid_s};
+    end
+  end
 
   afl_rsmp_delay #(
       .WIDTH ($bits(afl_src_dest_t) + PPC + 2),
@@ -159,7 +176,7 @@ module afl_resampler
   ) u_record (
       .clk   (clk),
       .enable(enable),
-      .in    ({rec_s.dest, rec_s.plan.part_lanes, rec_s.plan.part_last, nofetch_s}),
+      .in    ({rec_s.dest, lanes_s, rec_s.plan.part_last, nofetch_s}),
       .out   ({dest_f, part_lanes_f, part_last_f, nofetch_f})
   );
 
@@ -171,7 +188,7 @@ module afl_resampler
   logic quad_ready;
   afl_src_quad_t quad;
 
-  assign valid_f = valid_q[Stages-1];
+  assign valid_f = valid_q[BlockStages-1];
 
   always_comb begin
     for (int lane = 0; lane < PPC; lane++) begin

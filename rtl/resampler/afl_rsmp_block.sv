@@ -1,8 +1,11 @@
 // Filter of one component of one lane over its 5x5 tap block. Separable
 // filters sum each row with its own exponent and round it to a 20-bit word,
-// then sum the row results the same way down the column. The convolution
-// aligns all 25 taps to one exponent, adds the exact row sums, scales by the
-// adjust factor and rounds once, with edge enhancement around the center.
+// then sum the row results the same way down the column. A 10-tap row comes
+// as two blocks in consecutive slots (lead, then join) that share the row
+// exponents and one sum, and a 10-tap column keeps the row results of the
+// first row group for the second. The convolution aligns all 25 taps to one
+// exponent, adds the exact row sums, scales by the adjust factor and rounds
+// once, with edge enhancement around the center.
 module afl_rsmp_block
   import afl_pkg::*;
   import afl_rsmp_pkg::*;
@@ -10,15 +13,19 @@ module afl_rsmp_block
     input logic clk,
     input logic enable,
 
-    input afl_comp_t [BLOCK-1:0][BLOCK-1:0] tap,
-    input coef_t     [BLOCK-1:0][BLOCK-1:0] coef_h,
-    input coef_t     [BLOCK-1:0]            coef_v,
+    input afl_comp_t [    BLOCK-1:0][BLOCK-1:0] tap,
+    input coef_t     [    BLOCK-1:0][BLOCK-1:0] coef_h,
+    input coef_t     [LONG_TAPS-1:0]            coef_v,
 
     input logic                fp16,
     input logic                conv,
     input logic                one_x,
     input logic                one_y,
     input logic                bypass,
+    input logic                wide_lead,
+    input logic                wide_join,
+    input logic                long_y,
+    input logic                keep,
     input logic [ BLOCK_W-1:0] near_row,
     input logic [ BLOCK_W-1:0] near_col,
     input logic [ADJUST_W-1:0] adjust,
@@ -40,6 +47,10 @@ module afl_rsmp_block
     logic                one_x;
     logic                one_y;
     logic                bypass;
+    logic                wide_lead;
+    logic                wide_join;
+    logic                long_y;
+    logic                keep;
     logic [ADJUST_W-1:0] adjust;
     logic [3:0]          log2_sum;
     logic                edge_enhance;
@@ -51,7 +62,7 @@ module afl_rsmp_block
   // Stage 0: inputs
   afl_comp_t [BLOCK-1:0][BLOCK-1:0] tap_0;
   coef_t [BLOCK-1:0][BLOCK-1:0] coef_h_0;
-  coef_t [BLOCK-1:0] coef_v_0;
+  coef_t [LONG_TAPS-1:0] coef_v_0;
   control_t control_0;
   afl_comp_t near_0;
 
@@ -79,6 +90,10 @@ module afl_rsmp_block
       control_0.one_x <= one_x;
       control_0.one_y <= one_y;
       control_0.bypass <= bypass;
+      control_0.wide_lead <= wide_lead;
+      control_0.wide_join <= wide_join;
+      control_0.long_y <= long_y;
+      control_0.keep <= keep;
       control_0.adjust <= adjust;
       control_0.log2_sum <= log2_sum;
       control_0.edge_enhance <= edge_enhance;
@@ -88,7 +103,9 @@ module afl_rsmp_block
     end
   end
 
-  // Stage 1: exponents and specials per row and over the block
+  // Stage 1: exponents and specials per row and over the block. A lead slot
+  // also reads its join slot's taps, which wait at the inputs, and the join
+  // slot keeps the lead's row classes.
   tap_class_t [BLOCK-1:0] row_class_1;
   tap_class_t block_class_1;
   afl_comp_t [BLOCK-1:0][BLOCK-1:0] tap_1;
@@ -110,8 +127,14 @@ module afl_rsmp_block
         for (int col = 0; col < BLOCK; col++) begin
           row_class = class_merge(row_class,
                                   tap_class(tap_0[row][col], coef_h_0[row][col], control_0.fp16));
+          if (control_0.wide_lead) begin
+            row_class =
+                class_merge(row_class, tap_class(tap[row][col], coef_h[row][col], control_0.fp16));
+          end
         end
-        row_class_1[row] <= row_class;
+        if (!control_0.wide_join) begin
+          row_class_1[row] <= row_class;
+        end
         block_class = class_merge(block_class, row_class);
       end
       block_class_1 <= block_class;
@@ -126,15 +149,17 @@ module afl_rsmp_block
 
   for (genvar row = 0; row < BLOCK; row++) begin : g_row
     afl_rsmp_dot #(
-        .TAPS(BLOCK)
+        .TAPS(BLOCK),
+        .JOIN(1'b1)
     ) u_dot (
-        .clk     (clk),
-        .enable  (enable),
-        .fp16    (control_1.fp16),
-        .exponent(control_1.conv ? block_class_1.exponent : row_class_1[row].exponent),
-        .tap     (tap_1[row]),
-        .coef    (coef_h_1[row]),
-        .sum     (row_sum_6[row])
+        .clk       (clk),
+        .enable    (enable),
+        .fp16      (control_1.fp16),
+        .join_ahead(control_1.wide_join),
+        .exponent  (control_1.conv ? block_class_1.exponent : row_class_1[row].exponent),
+        .tap       (tap_1[row]),
+        .coef      (coef_h_1[row]),
+        .sum       (row_sum_6[row])
     );
   end
 
@@ -228,15 +253,25 @@ module afl_rsmp_block
     end
   end
 
-  // Stage 9: column class
-  coef_t [BLOCK-1:0] coef_v_8;
+  // Row results of the first row group of a 10-tap column
+  afl_comp_t [BLOCK-1:0] kept_q;
+
+  always_ff @(posedge clk) begin
+    if (enable && control_8.keep) begin
+      kept_q <= horizontal_8;
+    end
+  end
+
+  // Stage 9: column class, over the kept group and this one for 10 taps
+  coef_t [LONG_TAPS-1:0] coef_v_8;
+  afl_comp_t [LONG_TAPS-1:0] column_tap_8;
   tap_class_t column_class_9;
-  afl_comp_t [BLOCK-1:0] horizontal_9;
+  afl_comp_t [LONG_TAPS-1:0] column_tap_9;
   // Only the FP16 flag and the adjust factor are read from here on
   /* verilator lint_off UNUSEDSIGNAL */
   control_t control_9;
   /* verilator lint_on UNUSEDSIGNAL */
-  coef_t [BLOCK-1:0] coef_v_9;
+  coef_t [LONG_TAPS-1:0] coef_v_9;
 
   afl_rsmp_delay #(
       .WIDTH ($bits(coef_v_0)),
@@ -248,71 +283,79 @@ module afl_rsmp_block
       .out   (coef_v_8)
   );
 
+  always_comb begin
+    for (int row = 0; row < BLOCK; row++) begin
+      column_tap_8[row] = control_8.long_y ? kept_q[row] : horizontal_8[row];
+      column_tap_8[BLOCK+row] = control_8.long_y ? horizontal_8[row] : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (enable) begin
       tap_class_t column_class;
       column_class = '0;
-      for (int row = 0; row < BLOCK; row++) begin
+      for (int row = 0; row < LONG_TAPS; row++) begin
         column_class =
-            class_merge(column_class, tap_class(horizontal_8[row], coef_v_8[row], control_8.fp16));
+            class_merge(column_class, tap_class(column_tap_8[row], coef_v_8[row], control_8.fp16));
       end
       column_class_9 <= column_class;
-      horizontal_9 <= horizontal_8;
+      column_tap_9 <= column_tap_8;
       control_9 <= control_8;
       coef_v_9 <= coef_v_8;
     end
   end
 
-  // Stages 10 to 14: column sum, 15 and 16: rounding
-  sum_t column_sum_14;
-  tap_class_t column_class_14;
-  logic fp16_14;
-  afl_comp_t column_result_16;
+  // Stages 10 to 15: column sum, 16 and 17: rounding
+  sum_t column_sum_15;
+  tap_class_t column_class_15;
+  logic fp16_15;
+  afl_comp_t column_result_17;
 
   afl_rsmp_dot #(
-      .TAPS(BLOCK)
+      .TAPS(LONG_TAPS)
   ) u_column_dot (
-      .clk     (clk),
-      .enable  (enable),
-      .fp16    (control_9.fp16),
-      .exponent(column_class_9.exponent),
-      .tap     (horizontal_9),
-      .coef    (coef_v_9),
-      .sum     (column_sum_14)
+      .clk       (clk),
+      .enable    (enable),
+      .fp16      (control_9.fp16),
+      .join_ahead(1'b0),
+      .exponent  (column_class_9.exponent),
+      .tap       (column_tap_9),
+      .coef      (coef_v_9),
+      .sum       (column_sum_15)
   );
 
   afl_rsmp_delay #(
       .WIDTH ($bits(tap_class_t) + 1),
-      .STAGES(5)
+      .STAGES(6)
   ) u_column_side (
       .clk   (clk),
       .enable(enable),
       .in    ({column_class_9, control_9.fp16}),
-      .out   ({column_class_14, fp16_14})
+      .out   ({column_class_15, fp16_15})
   );
 
   afl_rsmp_round u_column_round (
       .clk    (clk),
       .enable (enable),
-      .fp16   (fp16_14),
-      .value  (wide_t'(column_sum_14)),
+      .fp16   (fp16_15),
+      .value  (wide_t'(column_sum_15)),
       .shift  (5'(SEP_SHIFT)),
-      .scale  (scale_t'(column_class_14.exponent) - scale_t'(SEP_SCALE_BIAS)),
-      .special(column_class_14.special),
-      .result (column_result_16)
+      .scale  (scale_t'(column_class_15.exponent) - scale_t'(SEP_SCALE_BIAS)),
+      .special(column_class_15.special),
+      .result (column_result_17)
   );
 
   // A 1-tap vertical filter passes the row result unchanged
-  afl_comp_t first_row_16;
+  afl_comp_t first_row_17;
 
   afl_rsmp_delay #(
       .WIDTH (SRC_COMP_W),
-      .STAGES(8)
+      .STAGES(9)
   ) u_first_row (
       .clk   (clk),
       .enable(enable),
       .in    (horizontal_8[0]),
-      .out   (first_row_16)
+      .out   (first_row_17)
   );
 
   // Convolution: stages 7 to 9 add the rows
@@ -457,10 +500,7 @@ module afl_rsmp_block
   afl_comp_t center_15;
   control_t control_15;
   afl_comp_t conv_result_16;
-  // The last stage reads only the mode and clamp bits
-  /* verilator lint_off UNUSEDSIGNAL */
   control_t control_16;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign gain_code_14 = code_t'(conv_result_14);
   assign gain_magnitude_14 = gain_code_14 < 0 ? SRC_COMP_W'(-gain_code_14) : SRC_COMP_W'(gain_code_14);
@@ -494,46 +534,58 @@ module afl_rsmp_block
     end
   end
 
-  // Bypass tap
-  afl_comp_t near_16;
+  // Convolution result and bypass tap to stage 17
+  afl_comp_t conv_result_17;
+  afl_comp_t near_17;
+  // The last stage reads only the mode and clamp bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  control_t  control_17;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      conv_result_17 <= conv_result_16;
+      control_17 <= control_16;
+    end
+  end
 
   afl_rsmp_delay #(
       .WIDTH (SRC_COMP_W),
-      .STAGES(16)
+      .STAGES(17)
   ) u_near (
       .clk   (clk),
       .enable(enable),
       .in    (near_0),
-      .out   (near_16)
+      .out   (near_17)
   );
 
-  // Stage 17: mode select and clamp
-  afl_comp_t chosen_16;
-  code_t chosen_code_16;
+  // Stage 18: mode select and clamp
+  afl_comp_t chosen_17;
+  code_t chosen_code_17;
 
   always_comb begin
-    if (control_16.bypass) begin
-      chosen_16 = near_16;
-    end else if (control_16.conv) begin
-      chosen_16 = conv_result_16;
-    end else if (control_16.one_y) begin
-      chosen_16 = first_row_16;
+    if (control_17.bypass) begin
+      chosen_17 = near_17;
+    end else if (control_17.conv) begin
+      chosen_17 = conv_result_17;
+    end else if (control_17.one_y) begin
+      chosen_17 = first_row_17;
     end else begin
-      chosen_16 = column_result_16;
+      chosen_17 = column_result_17;
     end
-    chosen_code_16 = code_t'(chosen_16);
+    chosen_code_17 = code_t'(chosen_17);
   end
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      if (control_16.fp16) begin
-        result <= chosen_16;
-      end else if (chosen_code_16 < (control_16.clamp_unit ? code_t'(0) : CLAMP_WIDE_LOW)) begin
-        result <= control_16.clamp_unit ? '0 : afl_comp_t'(CLAMP_WIDE_LOW);
-      end else if (chosen_code_16 > (control_16.clamp_unit ? CLAMP_UNIT_HIGH : CLAMP_WIDE_HIGH)) begin
-        result <= afl_comp_t'(control_16.clamp_unit ? CLAMP_UNIT_HIGH : CLAMP_WIDE_HIGH);
+      if (control_17.fp16) begin
+        result <= chosen_17;
+      end else if (chosen_code_17 < (control_17.clamp_unit ? code_t'(0) : CLAMP_WIDE_LOW)) begin
+        result <= control_17.clamp_unit ? '0 : afl_comp_t'(CLAMP_WIDE_LOW);
+      end else if (chosen_code_17 > (control_17.clamp_unit ? CLAMP_UNIT_HIGH : CLAMP_WIDE_HIGH)) begin
+        result <= afl_comp_t'(control_17.clamp_unit ? CLAMP_UNIT_HIGH : CLAMP_WIDE_HIGH);
       end else begin
-        result <= chosen_16;
+        result <= chosen_17;
       end
     end
   end

@@ -1,8 +1,8 @@
 // Scaler coefficient store. Table rows arrive as 64-bit words (row x 4 +
 // word), each row holding ten S10 coefficients sign-extended to 16 bits. We
-// keep the ten low bits of the first five, which is all a lane block uses,
-// in two RAMs by word so words can arrive in any order. Each read port has
-// its own copy because every lane looks up its own phase in the same clock.
+// keep the ten low bits of all ten in three RAMs by word, so words can
+// arrive in any order. Each read port has its own copy because every lane
+// looks up its own phase in the same clock.
 module afl_rsmp_coef
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -16,7 +16,7 @@ module afl_rsmp_coef
     input  logic                                                 rd_en,
     input  logic  [$clog2(NUM_SLOTS)-1:0]                        rd_slot,
     input  logic  [            READS-1:0][$clog2(COEF_ROWS)-1:0] rd_row,
-    output coef_t [            READS-1:0][            BLOCK-1:0] rd_coef
+    output coef_t [            READS-1:0][        COEF_TAPS-1:0] rd_coef
 );
 
   localparam int unsigned SlotW = $clog2(NUM_SLOTS);
@@ -25,6 +25,8 @@ module afl_rsmp_coef
   localparam int unsigned AddrW = SlotW + RowW;
   localparam int unsigned TapsPerWord = TABLE_DATA_W / 16;
   localparam int unsigned IndexW = RowW + 2;
+  localparam int unsigned LastWord = (COEF_TAPS - 1) / TapsPerWord;
+  localparam int unsigned LastTaps = COEF_TAPS - LastWord * TapsPerWord;
 
   // Write decode
   logic write;
@@ -34,7 +36,7 @@ module afl_rsmp_coef
 
   assign word = tbl.index[1:0];
   assign write = tbl.valid && tbl.table_id == TABLE_SCALER && !tbl.header
-      && tbl.index[TABLE_INDEX_W-1:IndexW] == '0 && word < 2'd2 && 32'(tbl.slot) < NUM_SLOTS;
+      && tbl.index[TABLE_INDEX_W-1:IndexW] == '0 && 32'(word) <= LastWord && 32'(tbl.slot) < NUM_SLOTS;
   assign wr_addr = {tbl.slot[SlotW-1:0], tbl.index[IndexW-1:2]};
 
   always_comb begin
@@ -46,38 +48,40 @@ module afl_rsmp_coef
   // One copy per read port
   for (genvar port = 0; port < READS; port++) begin : g_copy
     logic [AddrW-1:0] rd_addr;
-    coef_t [TapsPerWord-1:0] low;
-    coef_t high;
+    coef_t [LastWord-1:0][TapsPerWord-1:0] full;
+    coef_t [LastTaps-1:0] last;
 
     assign rd_addr = {rd_slot, rd_row[port]};
 
-    afl_ram_1r1w #(
-        .WIDTH(TapsPerWord * TAP_COEF_W),
-        .DEPTH(Depth)
-    ) u_low (
-        .clk    (clk),
-        .wr_en  (write && word == 2'd0),
-        .wr_addr(wr_addr),
-        .wr_data(wr_coef),
-        .rd_en  (rd_en),
-        .rd_addr(rd_addr),
-        .rd_data(low)
-    );
+    for (genvar index = 0; index < LastWord; index++) begin : g_word
+      afl_ram_1r1w #(
+          .WIDTH(TapsPerWord * TAP_COEF_W),
+          .DEPTH(Depth)
+      ) u_word (
+          .clk    (clk),
+          .wr_en  (write && 32'(word) == index),
+          .wr_addr(wr_addr),
+          .wr_data(wr_coef),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(full[index])
+      );
+    end
 
     afl_ram_1r1w #(
-        .WIDTH(TAP_COEF_W),
+        .WIDTH(LastTaps * TAP_COEF_W),
         .DEPTH(Depth)
-    ) u_high (
+    ) u_last (
         .clk    (clk),
-        .wr_en  (write && word == 2'd1),
+        .wr_en  (write && 32'(word) == LastWord),
         .wr_addr(wr_addr),
-        .wr_data(wr_coef[0]),
+        .wr_data(wr_coef[LastTaps-1:0]),
         .rd_en  (rd_en),
         .rd_addr(rd_addr),
-        .rd_data(high)
+        .rd_data(last)
     );
 
-    assign rd_coef[port] = {high, low};
+    assign rd_coef[port] = {last, full};
   end
 
 endmodule

@@ -2,15 +2,16 @@
 package afl_rsmp_pkg;
   import afl_pkg::*;
 
-  // Lane blocks are at most 5x5 taps
+  // Lane blocks are at most 5x5 taps, and a 10-tap axis takes two of them
   localparam int unsigned BLOCK = 5;
   localparam int unsigned BLOCK_W = $clog2(BLOCK);
+  localparam int unsigned LONG_TAPS = 2 * BLOCK;
   localparam int unsigned TAP_COEF_W = 10;
   localparam int unsigned EXP_W = 5;
   localparam int unsigned GUARD_BITS = 4;
   localparam int unsigned ALIGN_W = 16;
   localparam int unsigned PROD_W = SRC_COMP_W + TAP_COEF_W;
-  localparam int unsigned SUM_W = PROD_W + 3;
+  localparam int unsigned SUM_W = PROD_W + 4;
   localparam int unsigned CONV_SUM_W = SUM_W + 3;
   localparam int unsigned ADJUST_W = 9;
   localparam int unsigned GAIN_W = CONV_SUM_W + ADJUST_W + 1;

@@ -1,7 +1,9 @@
 // Front stages of the resampler. For every lane they pick the coefficients
 // of its phases (defaults, the slot's override table, the LDC table or the
 // convolution kernel), cut its 5x5 tap block out of the footprint and decide
-// which tap a 1-tap axis or the bypass passes on.
+// which tap a 1-tap axis or the bypass passes on. The left half of a wide
+// pair is kept here; its right half leaves as two slots, the lead with taps
+// 0 to 4 of every row and the join with taps 5 to 9 in the next clock.
 module afl_rsmp_setup
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -9,27 +11,35 @@ module afl_rsmp_setup
   import afl_rsmp_coef_pkg::*;
 (
     input logic              clk,
+    input logic              rst_n,
     input logic              enable,
           afl_cfg_if.unit    cfg,
           afl_tbl_wr_if.sink tbl,
 
-    input logic         in_valid,
-    input afl_fp_comp_t in,
+    input  logic         in_valid,
+    input  afl_fp_comp_t in,
+    output logic         in_hold,
 
-    output afl_src_rec_t                                     out_rec,
-    output logic                                             out_nofetch,
-    output afl_src_pixel_t [PPC-1:0][  BLOCK-1:0][BLOCK-1:0] out_block,
-    output coef_t          [PPC-1:0][  BLOCK-1:0][BLOCK-1:0] out_coef_h,
-    output coef_t          [PPC-1:0][  BLOCK-1:0]            out_coef_v,
-    output logic           [PPC-1:0]                         out_one_x,
-    output logic           [PPC-1:0]                         out_one_y,
-    output logic           [PPC-1:0][BLOCK_W-1:0]            out_near_row,
-    output logic           [PPC-1:0][BLOCK_W-1:0]            out_near_col,
-    output logic                                             out_fp16,
-    output logic                                             out_conv,
-    output logic                                             out_bypass,
-    output logic                                             out_clamp_unit,
-    output afl_conv_cfg_t                                    out_conv_cfg
+    output logic                                               out_valid,
+    output logic           [PPC-1:0]                           out_lanes,
+    output afl_src_rec_t                                       out_rec,
+    output logic                                               out_nofetch,
+    output afl_src_pixel_t [PPC-1:0][    BLOCK-1:0][BLOCK-1:0] out_block,
+    output coef_t          [PPC-1:0][    BLOCK-1:0][BLOCK-1:0] out_coef_h,
+    output coef_t          [PPC-1:0][LONG_TAPS-1:0]            out_coef_v,
+    output logic                                               out_wide_lead,
+    output logic                                               out_wide_join,
+    output logic                                               out_long_y,
+    output logic           [PPC-1:0]                           out_keep,
+    output logic           [PPC-1:0]                           out_one_x,
+    output logic           [PPC-1:0]                           out_one_y,
+    output logic           [PPC-1:0][  BLOCK_W-1:0]            out_near_row,
+    output logic           [PPC-1:0][  BLOCK_W-1:0]            out_near_col,
+    output logic                                               out_fp16,
+    output logic                                               out_conv,
+    output logic                                               out_bypass,
+    output logic                                               out_clamp_unit,
+    output afl_conv_cfg_t                                      out_conv_cfg
 );
 
   localparam int unsigned Reads = PPC + 1;
@@ -40,7 +50,8 @@ module afl_rsmp_setup
   localparam logic [31:0] StepOne = 32'h0001_0000;
   localparam logic [31:0] StepTwo = 32'h0002_0000;
 
-  typedef coef_t [BLOCK-1:0] coef_row_t;
+  typedef coef_t [LONG_TAPS-1:0] coef_row_t;
+  typedef coef_t [BLOCK-1:0] coef_half_t;
 
   // Slot controls of a request
   typedef struct packed {
@@ -83,15 +94,23 @@ module afl_rsmp_setup
           endcase
         end
       end
-      default: row = '0;
+      default: begin
+        for (int tap = 0; tap < LONG_TAPS; tap++) begin
+          case (band)
+            2'd0: row[tap] = DEFAULT_10TAP[0][phase][tap];
+            2'd1: row[tap] = DEFAULT_10TAP[1][phase][tap];
+            default: row[tap] = DEFAULT_10TAP[2][phase][tap];
+          endcase
+        end
+      end
     endcase
     return row;
   endfunction
 
   // Phases past 16 take the mirrored row with the taps reversed
-  function automatic coef_row_t ldc_coef(input logic [LdcPhases*LdcTaps-1:0][15:0] table_in,
-                                         input logic [PHASE_W-1:0] phase);
-    coef_row_t row;
+  function automatic coef_half_t ldc_coef(input logic [LdcPhases*LdcTaps-1:0][15:0] table_in,
+                                          input logic [PHASE_W-1:0] phase);
+    coef_half_t row;
     logic mirror;
     row = '0;
     mirror = phase > PHASE_W'(16);
@@ -109,8 +128,9 @@ module afl_rsmp_setup
   function automatic coef_row_t first_taps(input coef_row_t row, input afl_filter_len_e length);
     coef_row_t masked;
     masked = row;
-    for (int tap = 1; tap < BLOCK; tap++) begin
-      if (length == FILTER_1TAP || (length == FILTER_2TAP && tap >= 2)) begin
+    for (int tap = 1; tap < LONG_TAPS; tap++) begin
+      if (length == FILTER_1TAP || (length == FILTER_2TAP && tap >= 2)
+          || (length == FILTER_5TAP && tap >= BLOCK)) begin
         masked[tap] = '0;
       end
     end
@@ -142,6 +162,27 @@ module afl_rsmp_setup
   assign rec_0  = afl_src_rec_t'(in.rec);
   assign slot_0 = cfg.cfg.slot[in.slot];
 
+  // The clock after a right half belongs to its join slot, which only a left
+  // half can share because a left half does no arithmetic
+  logic take_0;
+  logic valid_1;
+  logic valid_2;
+  afl_src_rec_t rec_1;
+
+  assign in_hold = valid_1 && rec_1.plan.wide && rec_1.plan.wide_right
+      && !(rec_0.plan.wide && !rec_0.plan.wide_right);
+  assign take_0 = in_valid && !in_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_1 <= 1'b0;
+      valid_2 <= 1'b0;
+    end else if (enable) begin
+      valid_1 <= take_0;
+      valid_2 <= valid_1;
+    end
+  end
+
   always_comb begin
     ctrl_0.fp16 = slot_0.fmt.pixel_format == FMT_FP16_RGBA;
     ctrl_0.mode = slot_0.ctrl.filter_mode;
@@ -172,7 +213,7 @@ module afl_rsmp_setup
   ) u_coef (
       .clk    (clk),
       .tbl    (tbl),
-      .rd_en  (enable && in_valid && !in.nofetch),
+      .rd_en  (enable && take_0 && !in.nofetch),
       .rd_slot(in.slot[$clog2(NUM_SLOTS)-1:0]),
       .rd_row (rd_row_0),
       .rd_coef(table_1)
@@ -180,7 +221,6 @@ module afl_rsmp_setup
 
   // Stage 1: default and LDC rows
   afl_fp_comp_t item_1;
-  afl_src_rec_t rec_1;
   slot_ctrl_t   ctrl_1;
 
   always_ff @(posedge clk) begin
@@ -201,8 +241,8 @@ module afl_rsmp_setup
   coef_row_t [Reads-1:0] table_2;
   coef_row_t [PPC-1:0] default_x_2;
   coef_row_t [PPC-1:0] default_y_2;
-  coef_row_t [PPC-1:0] ldc_x_2;
-  coef_row_t [PPC-1:0] ldc_y_2;
+  coef_half_t [PPC-1:0] ldc_x_2;
+  coef_half_t [PPC-1:0] ldc_y_2;
 
   always_ff @(posedge clk) begin
     if (enable) begin
@@ -249,19 +289,101 @@ module afl_rsmp_setup
     end
   end
 
-  // Rows and columns past the footprint read as zero
-  localparam int unsigned PadRows = 2 ** (FP_ROW_W + 1);
-  localparam int unsigned PadCols = 2 ** (FP_COL_W + 1);
+  // Wide pairs: the left half waits for its right half, and the join slot
+  // replays the right half with taps 5 to 9
+  logic left_2;
+  logic right_2;
+  logic join_q;
+  afl_src_pixel_t [FP_PIXELS-1:0] left_q;
+  afl_src_pixel_t [FP_PIXELS-1:0] right_q;
+  afl_src_rec_t rec_join_q;
+  slot_ctrl_t ctrl_join_q;
+  logic nofetch_join_q;
+  coef_row_t [PPC-1:0] horizontal_join_q;
+  coef_row_t [PPC-1:0] vertical_join_q;
 
-  afl_src_pixel_t [PadRows-1:0][PadCols-1:0] footprint;
+  assign left_2  = valid_2 && rec_2.plan.wide && !rec_2.plan.wide_right;
+  assign right_2 = valid_2 && rec_2.plan.wide && rec_2.plan.wide_right;
+
+  // Polyphase rows of the slot's coefficients
+  coef_row_t [PPC-1:0] horizontal_2;
+  coef_row_t [PPC-1:0] vertical_2;
+
+  always_comb begin
+    for (int lane = 0; lane < PPC; lane++) begin
+      if (ctrl_2.coef_override) begin
+        horizontal_2[lane] =
+            first_taps(table_2[rec_2.plan.transpose?Shared : lane], ctrl_2.length_x);
+        vertical_2[lane] = first_taps(table_2[rec_2.plan.transpose?lane : Shared], ctrl_2.length_y);
+      end else begin
+        horizontal_2[lane] = default_x_2[lane];
+        vertical_2[lane]   = default_y_2[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      join_q <= 1'b0;
+    end else if (enable) begin
+      join_q <= right_2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable && left_2) begin
+      left_q <= item_2.pixel;
+    end
+    if (enable && right_2) begin
+      right_q <= item_2.pixel;
+      rec_join_q <= rec_2;
+      ctrl_join_q <= ctrl_2;
+      nofetch_join_q <= item_2.nofetch;
+      horizontal_join_q <= horizontal_2;
+      vertical_join_q <= vertical_2;
+    end
+  end
+
+  // The slot that leaves this clock
+  afl_src_rec_t rec_s;
+  // Bands and the override flag were used up in the coefficient rows
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_ctrl_t ctrl_s;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic nofetch_s;
+  coef_row_t [PPC-1:0] horizontal_s;
+  coef_row_t [PPC-1:0] vertical_s;
+  logic long_y_s;
+  logic last_group_s;
+
+  assign rec_s = join_q ? rec_join_q : rec_2;
+  assign ctrl_s = join_q ? ctrl_join_q : ctrl_2;
+  assign nofetch_s = join_q ? nofetch_join_q : item_2.nofetch;
+  assign horizontal_s = join_q ? horizontal_join_q : horizontal_2;
+  assign vertical_s = join_q ? vertical_join_q : vertical_2;
+  assign long_y_s = ctrl_s.mode == FILTER_POLYPHASE && !ctrl_s.bypass
+      && ctrl_s.length_y == FILTER_10TAP;
+  assign last_group_s = !long_y_s || rec_s.plan.rgroup;
+
+  // Window of 16 columns: a footprint with zeros right of it, or a wide pair
+  localparam int unsigned PadRows = 2 ** (FP_ROW_W + 1);
+  localparam int unsigned WindowCols = 2 ** WIDE_COL_W;
+
+  afl_src_pixel_t [PadRows-1:0][WindowCols-1:0] window;
 
   always_comb begin
     for (int row = 0; row < PadRows; row++) begin
-      for (int col = 0; col < PadCols; col++) begin
+      for (int col = 0; col < WindowCols; col++) begin
+        window[row][col] = '0;
         if (row < FP_ROWS && col < FP_COLS) begin
-          footprint[row][col] = item_2.pixel[FP_COLS*row+col];
-        end else begin
-          footprint[row][col] = '0;
+          if (join_q || rec_2.plan.wide) begin
+            window[row][col] = left_q[FP_COLS*row+col];
+          end else begin
+            window[row][col] = item_2.pixel[FP_COLS*row+col];
+          end
+        end else if (row < FP_ROWS && col < 2 * FP_COLS && (join_q || rec_2.plan.wide)) begin
+          window[row][col] = join_q ? right_q[FP_COLS*row+col-FP_COLS]
+              : item_2.pixel[FP_COLS*row+col-FP_COLS];
         end
       end
     end
@@ -269,31 +391,28 @@ module afl_rsmp_setup
 
   always_comb begin
     for (int lane = 0; lane < PPC; lane++) begin
-      coef_row_t horizontal;
-      coef_row_t vertical;
-      logic [FP_COL_W:0] col;
+      coef_half_t horizontal;
+      logic [WIDE_COL_W-1:0] first_col;
+      logic [WIDE_COL_W-1:0] col;
       logic [FP_ROW_W:0] row;
 
+      first_col = rec_s.plan.col[lane] + (join_q ? WIDE_COL_W'(BLOCK) : '0);
       for (int down = 0; down < BLOCK; down++) begin
         for (int across = 0; across < BLOCK; across++) begin
-          col = (FP_COL_W + 1)'(rec_2.plan.col[lane]) + (FP_COL_W + 1)'(across);
-          row = (FP_ROW_W + 1)'(rec_2.plan.row[lane]) + (FP_ROW_W + 1)'(down);
-          out_block[lane][down][across] = footprint[row][col];
+          col = first_col + WIDE_COL_W'(across);
+          row = (FP_ROW_W + 1)'(rec_s.plan.row[lane]) + (FP_ROW_W + 1)'(down);
+          out_block[lane][down][across] = window[row][col];
         end
       end
 
-      if (ctrl_2.coef_override) begin
-        horizontal = first_taps(table_2[rec_2.plan.transpose?Shared : lane], ctrl_2.length_x);
-        vertical   = first_taps(table_2[rec_2.plan.transpose?lane : Shared], ctrl_2.length_y);
-      end else begin
-        horizontal = default_x_2[lane];
-        vertical   = default_y_2[lane];
+      for (int tap = 0; tap < BLOCK; tap++) begin
+        horizontal[tap] = horizontal_s[lane][join_q?BLOCK+tap : tap];
       end
 
-      case (ctrl_2.mode)
+      case (ctrl_s.mode)
         FILTER_LDC: begin
           out_coef_h[lane] = {BLOCK{ldc_x_2[lane]}};
-          out_coef_v[lane] = ldc_y_2[lane];
+          out_coef_v[lane] = coef_row_t'(ldc_y_2[lane]);
         end
         FILTER_CONV2D: begin
           out_coef_h[lane] = conv_rows;
@@ -301,23 +420,30 @@ module afl_rsmp_setup
         end
         default: begin
           out_coef_h[lane] = {BLOCK{horizontal}};
-          out_coef_v[lane] = vertical;
+          out_coef_v[lane] = vertical_s[lane];
         end
       endcase
 
-      out_one_x[lane] = ctrl_2.mode == FILTER_POLYPHASE && ctrl_2.length_x == FILTER_1TAP;
-      out_one_y[lane] = ctrl_2.mode == FILTER_POLYPHASE && ctrl_2.length_y == FILTER_1TAP;
-      out_near_col[lane] = near_tap(ctrl_2.mode, rec_2.plan.phase_x[lane]);
-      out_near_row[lane] = near_tap(ctrl_2.mode, rec_2.plan.phase_y[lane]);
+      out_one_x[lane] = ctrl_s.mode == FILTER_POLYPHASE && ctrl_s.length_x == FILTER_1TAP;
+      out_one_y[lane] = ctrl_s.mode == FILTER_POLYPHASE && ctrl_s.length_y == FILTER_1TAP;
+      out_near_col[lane] = near_tap(ctrl_s.mode, rec_s.plan.phase_x[lane]);
+      out_near_row[lane] = near_tap(ctrl_s.mode, rec_s.plan.phase_y[lane]);
     end
   end
 
-  assign out_rec = rec_2;
-  assign out_nofetch = item_2.nofetch;
-  assign out_fp16 = ctrl_2.fp16;
-  assign out_conv = ctrl_2.mode == FILTER_CONV2D;
-  assign out_bypass = ctrl_2.bypass;
-  assign out_clamp_unit = ctrl_2.clamp_unit;
+  // Only the join slot of a pair and the last row group of a lane give results
+  assign out_valid = join_q || (valid_2 && !rec_2.plan.wide);
+  assign out_lanes = last_group_s ? rec_s.plan.part_lanes : '0;
+  assign out_keep = out_valid && !last_group_s ? rec_s.plan.part_lanes : '0;
+  assign out_wide_lead = right_2 && !join_q;
+  assign out_wide_join = join_q;
+  assign out_long_y = long_y_s;
+  assign out_rec = rec_s;
+  assign out_nofetch = nofetch_s;
+  assign out_fp16 = ctrl_s.fp16;
+  assign out_conv = ctrl_s.mode == FILTER_CONV2D;
+  assign out_bypass = ctrl_s.bypass;
+  assign out_clamp_unit = ctrl_s.clamp_unit;
   assign out_conv_cfg = cfg.cfg.filter.conv;
 
 endmodule
