@@ -8,6 +8,7 @@ module tb_afl_resampler;
   localparam int unsigned Jobs = 12;
   localparam int unsigned QuadsPerJob = 800;
   localparam int unsigned Block = 5;
+  localparam int unsigned WideCols = 2 * FP_COLS;
   localparam int unsigned FillCycles = 40;
   localparam string DefaultTables = "doc/rsmp_coef_tables.rst.inc";
 
@@ -35,11 +36,13 @@ module tb_afl_resampler;
 
   // Model state
   int default_5tap[3][32][5];
+  int default_10tap[3][32][10];
   int scaler_table[NUM_SLOTS][64][10];
   afl_src_quad_t expected[$];
   int errors;
   int checked;
   int requests;
+  int holds;
   int cycle;
   int in_rate;
   int out_rate;
@@ -193,6 +196,10 @@ module tb_afl_resampler;
       int band;
       band = band_of(vertical ? s.step_y : s.step_x);
       for (int k = 0; k < 5; k++) coef[k] = default_5tap[band][phase][k];
+    end else if (taps == 10) begin
+      int band;
+      band = band_of(vertical ? s.step_y : s.step_x);
+      for (int k = 0; k < 10; k++) coef[k] = default_10tap[band][phase][k];
     end else begin
       coef[0] = 256;
     end
@@ -221,19 +228,6 @@ module tb_afl_resampler;
     if (v < low) return 20'(low);
     if (v > high) return 20'(high);
     return word;
-  endfunction
-
-  function automatic logic [19:0] separable(input block_t b, input int cx[], input int cy[],
-                                            input bit fp16);
-    logic [19:0] h[];
-    h = new[cy.size()];
-    for (int r = 0; r < cy.size(); r++) begin
-      logic [19:0] row[];
-      row = new[cx.size()];
-      for (int k = 0; k < cx.size(); k++) row[k] = b[r][k];
-      h[r] = cx.size() == 1 ? row[0] : tap_sum(row, cx, fp16);
-    end
-    return cy.size() == 1 ? h[0] : tap_sum(h, cy, fp16);
   endfunction
 
   function automatic logic [19:0] convolve(input block_t b, input int comp, input bit fp16);
@@ -313,34 +307,54 @@ module tb_afl_resampler;
     end
   endfunction
 
-  function automatic afl_src_pixel_t lane_model(input afl_fp_comp_t item, input int lane);
-    afl_src_rec_t rec;
+  // A request's taps: one footprint, or a wide pair side by side
+  typedef logic [19:0] window_t[FP_ROWS][WideCols][4];
+
+  function automatic void window_of(input afl_fp_comp_t left, input afl_fp_comp_t right,
+                                    input bit wide, output window_t w);
+    for (int r = 0; r < FP_ROWS; r++) begin
+      for (int c = 0; c < WideCols; c++) begin
+        for (int comp = 0; comp < 4; comp++) begin
+          if (c < FP_COLS) w[r][c][comp] = left.pixel[FP_COLS*r+c][comp];
+          else if (wide) w[r][c][comp] = right.pixel[FP_COLS*r+c-FP_COLS][comp];
+          else w[r][c][comp] = 20'h0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [19:0] window_tap(input window_t w, input int row, input int col,
+                                             input int comp);
+    return row < FP_ROWS && col < WideCols ? w[row][col][comp] : 20'h0;
+  endfunction
+
+  // A lane filtered from the windows of its row groups (one group unless the
+  // vertical filter has 10 taps, where group 1 brings rows 5 to 9)
+  function automatic afl_src_pixel_t lane_model(input window_t w[2], input afl_src_rec_t rec[2],
+                                                input int slot, input int lane);
     afl_slot_cfg_t s;
-    int slot;
     bit fp16;
     int cx[];
     int cy[];
     int near_col;
     int near_row;
     afl_src_pixel_t out;
-    rec  = afl_src_rec_t'(item.rec);
-    slot = int'(item.slot);
-    s    = cfg.cfg.slot[slot];
+    s = cfg.cfg.slot[slot];
     fp16 = s.fmt.pixel_format == FMT_FP16_RGBA;
     case (s.ctrl.filter_mode)
       FILTER_LDC: begin
-        ldc_coef(int'(rec.plan.phase_x[lane]), cx);
-        ldc_coef(int'(rec.plan.phase_y[lane]), cy);
-        near_col = 1 + int'(rec.plan.phase_x[lane][4]);
-        near_row = 1 + int'(rec.plan.phase_y[lane][4]);
+        ldc_coef(int'(rec[0].plan.phase_x[lane]), cx);
+        ldc_coef(int'(rec[0].plan.phase_y[lane]), cy);
+        near_col = 1 + int'(rec[0].plan.phase_x[lane][4]);
+        near_row = 1 + int'(rec[0].plan.phase_y[lane][4]);
       end
       FILTER_CONV2D: begin
         near_col = 2;
         near_row = 2;
       end
       default: begin
-        poly_coef(slot, 0, int'(rec.plan.phase_x[lane]), cx);
-        poly_coef(slot, 1, int'(rec.plan.phase_y[lane]), cy);
+        poly_coef(slot, 0, int'(rec[0].plan.phase_x[lane]), cx);
+        poly_coef(slot, 1, int'(rec[0].plan.phase_y[lane]), cy);
         // Scale-mode bypass blocks are 1-tap blocks at the rounded tap
         near_col = 0;
         near_row = 0;
@@ -351,16 +365,34 @@ module tb_afl_resampler;
       logic [19:0] value;
       for (int r = 0; r < Block; r++) begin
         for (int c = 0; c < Block; c++) begin
-          int row;
-          int col;
-          row = int'(rec.plan.row[lane]) + r;
-          col = int'(rec.plan.col[lane]) + c;
-          b[r][c] = row < FP_ROWS && col < FP_COLS ? item.pixel[FP_COLS*row+col][comp] : 20'h0;
+          b[r][c] = window_tap(w[0], int'(rec[0].plan.row[lane]) + r,
+                               int'(rec[0].plan.col[lane]) + c, comp);
         end
       end
-      if (s.ctrl.filter_bypass) value = b[near_row][near_col];
-      else if (s.ctrl.filter_mode == FILTER_CONV2D) value = convolve(b, comp, fp16);
-      else value = separable(b, cx, cy, fp16);
+      if (s.ctrl.filter_bypass) begin
+        value = b[near_row][near_col];
+      end else if (s.ctrl.filter_mode == FILTER_CONV2D) begin
+        value = convolve(b, comp, fp16);
+      end else begin
+        logic [19:0] h[];
+        h = new[cy.size()];
+        for (int r = 0; r < cy.size(); r++) begin
+          logic [19:0] row[];
+          int group;
+          group = r / Block;
+          row   = new[cx.size()];
+          for (int k = 0; k < cx.size(); k++) begin
+            row[k] = window_tap(
+                w[group],
+                int'(rec[group].plan.row[lane]) + r % Block,
+                int'(rec[group].plan.col[lane]) + k,
+                comp
+            );
+          end
+          h[r] = cx.size() == 1 ? row[0] : tap_sum(row, cx, fp16);
+        end
+        value = cy.size() == 1 ? h[0] : tap_sum(h, cy, fp16);
+      end
       out[comp] = fp16 ? value : clamp(value, slot);
     end
     return out;
@@ -391,7 +423,9 @@ module tb_afl_resampler;
     return 20'($urandom_range(0, 65535));
   endfunction
 
-  task automatic configure();
+  // Job kinds: 0 no 10-tap filter, 1 a 10-tap horizontal filter in every
+  // slot, 2 any filter
+  task automatic configure(input int kind);
     afl_desc_t desc;
     desc = afl_desc_t'(0);
     desc.filter.coef_override = 1'($urandom());
@@ -411,7 +445,7 @@ module tb_afl_resampler;
       s.fmt.pixel_format = $urandom_range(0, 1) ? FMT_FP16_RGBA : FMT_A8R8G8B8;
       s.ctrl.filter_bypass = $urandom_range(0, 9) == 0;
       s.ctrl.pxlg_clamp_mode = 1'($urandom());
-      mode = $urandom_range(0, 3);
+      mode = kind == 1 ? 0 : $urandom_range(0, 3);
       if (mode == 2) begin
         s.ctrl.geo_mode = GEO_IPT;
         s.ctrl.filter_mode = FILTER_LDC;
@@ -427,8 +461,12 @@ module tb_afl_resampler;
       end else begin
         s.ctrl.geo_mode = GEO_SCALE;
         s.ctrl.filter_mode = FILTER_POLYPHASE;
-        s.sclr.length_x = afl_filter_len_e'($urandom_range(0, 2));
-        s.sclr.length_y = afl_filter_len_e'($urandom_range(0, 2));
+        s.sclr.length_x = afl_filter_len_e'($urandom_range(0, kind == 0 ? 2 : 3));
+        s.sclr.length_y = afl_filter_len_e'($urandom_range(0, kind == 0 ? 2 : 3));
+        if (kind == 1) begin
+          s.sclr.length_x = FILTER_10TAP;
+          s.ctrl.filter_bypass = 1'b0;
+        end
         s.step_x = $urandom_range(1, 'h40000);
         s.step_y = $urandom_range(1, 'h40000);
       end
@@ -469,11 +507,24 @@ module tb_afl_resampler;
     tbl.valid = 1'b0;
   endtask
 
-  // Lane blocks that fit the footprint for the slot's mode
-  function automatic void place(input int slot, output int col, output int row);
+  // 10-tap axes of a slot: wide pairs across, two row groups down
+  function automatic bit wide_of(input int slot);
     afl_slot_cfg_t s;
-    int width;
-    int height;
+    s = cfg.cfg.slot[slot];
+    return s.ctrl.filter_mode == FILTER_POLYPHASE && !s.ctrl.filter_bypass
+        && s.sclr.length_x == FILTER_10TAP;
+  endfunction
+
+  function automatic bit groups_of(input int slot);
+    afl_slot_cfg_t s;
+    s = cfg.cfg.slot[slot];
+    return s.ctrl.filter_mode == FILTER_POLYPHASE && !s.ctrl.filter_bypass
+        && s.sclr.length_y == FILTER_10TAP;
+  endfunction
+
+  // Block size of a lane in one request's window for the slot's mode
+  function automatic void block_size(input int slot, output int width, output int height);
+    afl_slot_cfg_t s;
     s = cfg.cfg.slot[slot];
     if (s.ctrl.filter_mode == FILTER_POLYPHASE && s.ctrl.filter_bypass) begin
       width  = 1;
@@ -486,22 +537,42 @@ module tb_afl_resampler;
       height = 5;
     end else begin
       width  = taps_of(s.sclr.length_x);
-      height = taps_of(s.sclr.length_y);
+      height = groups_of(slot) ? Block : taps_of(s.sclr.length_y);
     end
-    col = $urandom_range(0, FP_COLS - width);
-    row = $urandom_range(0, FP_ROWS - height);
   endfunction
 
-  // One quad as one to three requests, with its expected output
+  function automatic void random_pixels(input int slot, input int range_kind,
+                                        inout afl_fp_comp_t item);
+    for (int px = 0; px < FP_PIXELS; px++) begin
+      for (int comp = 0; comp < 4; comp++) begin
+        if (cfg.cfg.slot[slot].fmt.pixel_format == FMT_FP16_RGBA) begin
+          item.pixel[px][comp] = {4'h0, random_fp16(range_kind)};
+        end else begin
+          item.pixel[px][comp] = random_code(range_kind);
+        end
+      end
+    end
+  endfunction
+
+  // One quad as one to three parts of lanes, each a request, a wide pair,
+  // or one of those per row group, with its expected output
   task automatic make_quad(output afl_fp_comp_t items[$]);
+    typedef struct {
+      int part;
+      int group;
+    } unit_t;
     afl_quad_t quad;
     afl_src_quad_t want;
-    afl_fp_comp_t item;
-    afl_src_rec_t rec;
+    afl_src_rec_t rec[PPC][2];
+    window_t w[PPC][2];
+    afl_fp_comp_t unit_items[PPC][2][$];
+    unit_t order[$];
     int slot;
     int parts;
+    int groups;
     int range_kind;
     bit nofetch;
+    bit wide;
     logic [PPC-1:0] served;
     logic [PPC-1:0] part_of[PPC];
     string key;
@@ -509,6 +580,8 @@ module tb_afl_resampler;
     slot = $urandom_range(0, NUM_SLOTS - 1);
     nofetch = $urandom_range(0, 19) == 0;
     range_kind = $urandom_range(0, 3);
+    wide = wide_of(slot) && !nofetch;
+    groups = groups_of(slot) && !nofetch ? 2 : 1;
     quad = '0;
     quad.tile_x = 16'(64 * $urandom_range(0, 60));
     quad.tile_y = 16'(32 * $urandom_range(0, 60));
@@ -552,59 +625,91 @@ module tb_afl_resampler;
     );
     seen_mode[key]++;
 
+    // Plans and footprints of every part and row group
     for (int p = 0; p < parts; p++) begin
-      afl_quad_t part_quad;
       int shared_phase;
-      part_quad = quad;
-      part_quad.pass_end = p == parts - 1 ? quad.pass_end : 1'b0;
-      rec = '0;
-      rec.dest = dest_pack(part_quad);
-      rec.plan.part_last = p == parts - 1;
-      rec.plan.part_lanes = part_of[p];
-      rec.plan.warp = cfg.cfg.slot[slot].ctrl.filter_mode == FILTER_LDC;
-      rec.plan.transpose = !rec.plan.warp && $urandom_range(0, 3) == 0;
+      int width;
+      int height;
+      logic [PPC-1:0][WIDE_COL_W-1:0] col;
+      logic [PPC-1:0][PHASE_W-1:0] phase_x;
+      logic [PPC-1:0][PHASE_W-1:0] phase_y;
+      bit transpose;
+      block_size(slot, width, height);
+      transpose = cfg.cfg.slot[slot].ctrl.filter_mode != FILTER_LDC && $urandom_range(0, 3) == 0;
       shared_phase = $urandom_range(0, 31);
       for (int lane = 0; lane < PPC; lane++) begin
-        int col;
-        int row;
-        place(slot, col, row);
-        rec.plan.col[lane] = WIDE_COL_W'(col);
-        rec.plan.row[lane] = FP_ROW_W'(row);
-        rec.plan.phase_x[lane] = PHASE_W'($urandom());
-        rec.plan.phase_y[lane] = PHASE_W'($urandom());
-      end
-      // Scale quads share the phase of one axis across their lanes, and lanes
-      // outside the request carry zeros
-      for (int lane = 0; lane < PPC; lane++) begin
+        col[lane] = WIDE_COL_W'($urandom_range(0, (wide ? WideCols : FP_COLS) - width));
+        phase_x[lane] = PHASE_W'($urandom());
+        phase_y[lane] = PHASE_W'($urandom());
+        // Scale quads share the phase of one axis across their lanes, and
+        // lanes outside the request carry zeros
         if (!part_of[p][lane]) begin
-          rec.plan.col[lane] = '0;
-          rec.plan.row[lane] = '0;
-          rec.plan.phase_x[lane] = '0;
-          rec.plan.phase_y[lane] = '0;
-        end else if (!rec.plan.warp && shared_phase >= 0) begin
-          if (rec.plan.transpose) rec.plan.phase_x[lane] = PHASE_W'(shared_phase);
-          else rec.plan.phase_y[lane] = PHASE_W'(shared_phase);
+          col[lane] = '0;
+          phase_x[lane] = '0;
+          phase_y[lane] = '0;
+        end else if (cfg.cfg.slot[slot].ctrl.filter_mode != FILTER_LDC) begin
+          if (transpose) phase_x[lane] = PHASE_W'(shared_phase);
+          else phase_y[lane] = PHASE_W'(shared_phase);
         end
       end
-      item = '0;
-      item.nofetch = nofetch;
-      item.slot = SLOT_W'(slot);
-      item.rec = rec;
-      for (int px = 0; px < FP_PIXELS; px++) begin
-        for (int comp = 0; comp < 4; comp++) begin
-          if (cfg.cfg.slot[slot].fmt.pixel_format == FMT_FP16_RGBA) begin
-            item.pixel[px][comp] = {4'h0, random_fp16(range_kind)};
-          end else begin
-            item.pixel[px][comp] = random_code(range_kind);
-          end
+      for (int g = 0; g < groups; g++) begin
+        afl_fp_comp_t left;
+        afl_fp_comp_t right;
+        rec[p][g] = '0;
+        rec[p][g].plan.part_lanes = part_of[p];
+        rec[p][g].plan.warp = cfg.cfg.slot[slot].ctrl.filter_mode == FILTER_LDC;
+        rec[p][g].plan.transpose = transpose;
+        rec[p][g].plan.col = col;
+        rec[p][g].plan.phase_x = phase_x;
+        rec[p][g].plan.phase_y = phase_y;
+        rec[p][g].plan.wide = wide;
+        rec[p][g].plan.rgroup = g == 1;
+        for (int lane = 0; lane < PPC; lane++) begin
+          if (part_of[p][lane])
+            rec[p][g].plan.row[lane] = FP_ROW_W'($urandom_range(0, FP_ROWS - height));
         end
+        left = '0;
+        left.nofetch = nofetch;
+        left.slot = SLOT_W'(slot);
+        random_pixels(slot, range_kind, left);
+        right = left;
+        random_pixels(slot, range_kind, right);
+        window_of(left, right, wide, w[p][g]);
+        unit_items[p][g].push_back(left);
+        if (wide) unit_items[p][g].push_back(right);
       end
       if (!nofetch) begin
         for (int lane = 0; lane < PPC; lane++) begin
-          if (part_of[p][lane]) want.pixel[lane] = lane_model(item, lane);
+          if (part_of[p][lane]) want.pixel[lane] = lane_model(w[p], rec[p], slot, lane);
         end
       end
-      items.push_back(item);
+    end
+
+    // Every lane's group 0 comes before its group 1, either part by part or
+    // all groups 0 first
+    if (groups == 2 && $urandom_range(0, 1) == 0) begin
+      for (int g = 0; g < groups; g++) for (int p = 0; p < parts; p++) order.push_back('{p, g});
+    end else begin
+      for (int p = 0; p < parts; p++) for (int g = 0; g < groups; g++) order.push_back('{p, g});
+    end
+
+    foreach (order[u]) begin
+      foreach (unit_items[order[u].part][order[u].group][k]) begin
+        afl_fp_comp_t item;
+        afl_src_rec_t item_rec;
+        afl_quad_t part_quad;
+        bit last;
+        last = u == order.size() - 1 && k == unit_items[order[u].part][order[u].group].size() - 1;
+        item = unit_items[order[u].part][order[u].group][k];
+        item_rec = rec[order[u].part][order[u].group];
+        item_rec.plan.wide_right = wide && k == 1;
+        item_rec.plan.part_last = last;
+        part_quad = quad;
+        part_quad.pass_end = last ? quad.pass_end : 1'b0;
+        item_rec.dest = dest_pack(part_quad);
+        item.rec = item_rec;
+        items.push_back(item);
+      end
     end
     expected.push_back(want);
   endtask
@@ -628,9 +733,25 @@ module tb_afl_resampler;
         table_index++;
         continue;
       end
-      count = $sscanf(line, "%d %d %d %d %d %d", phase, c[0], c[1], c[2], c[3], c[4]);
+      count = $sscanf(
+          line,
+          "%d %d %d %d %d %d %d %d %d %d %d",
+          phase,
+          c[0],
+          c[1],
+          c[2],
+          c[3],
+          c[4],
+          c[5],
+          c[6],
+          c[7],
+          c[8],
+          c[9]
+      );
       if (table_index >= 0 && table_index < 3 && count == 6) begin
         for (int k = 0; k < 5; k++) default_5tap[table_index][phase][k] = c[k];
+      end else if (table_index >= 3 && table_index < 6 && count == 11) begin
+        for (int k = 0; k < 10; k++) default_10tap[table_index-3][phase][k] = c[k];
       end
     end
     $fclose(file);
@@ -666,20 +787,28 @@ module tb_afl_resampler;
   always @(posedge clk) begin
     cycle++;
   end
-  task automatic run_job(output int cycles, output int outputs, output int sent);
+  task automatic run_job(input int kind, output int cycles, output int outputs, output int sent);
     int start_checked;
     int start_cycle;
     int start_requests;
-    configure();
+    bit after_right;
+    after_right = 0;
+    configure(kind);
     load_tables();
     start_checked = checked;
     start_requests = requests;
     start_cycle = cycle;
+    holds = 0;
     @(negedge clk);
     for (int count = 0; count < QuadsPerJob; count++) begin
       afl_fp_comp_t items[$];
       make_quad(items);
       foreach (items[k]) begin
+        afl_src_rec_t rec;
+        // Only a left half shares the clock of a pair's second slot
+        rec = afl_src_rec_t'(items[k].rec);
+        if (after_right && !(rec.plan.wide && !rec.plan.wide_right)) holds++;
+        after_right = rec.plan.wide && rec.plan.wide_right;
         while ($urandom_range(
             0, 99
         ) >= in_rate) begin
@@ -736,15 +865,19 @@ module tb_afl_resampler;
       int cycles;
       int outputs;
       int sent;
-      in_rate  = job == 0 ? 100 : $urandom_range(20, 100);
-      out_rate = job == 0 ? 100 : $urandom_range(20, 100);
-      run_job(cycles, outputs, sent);
+      int kind;
+      // Full rate without and then with 10-tap filters, then random rates
+      kind = job == 0 ? 0 : (job == 1 || job == Jobs - 1 ? 1 : 2);
+      in_rate = job < 2 ? 100 : $urandom_range(20, 100);
+      out_rate = job < 2 ? 100 : $urandom_range(20, 100);
+      run_job(kind, cycles, outputs, sent);
       // One request per clock at full rate, after the pipeline fills
-      if (job == 0) begin
-        $display("resampler: %0d quads from %0d requests in %0d cycles at full rate", outputs,
-                 sent, cycles);
-        $display("PERF resampler_requests_per_clock %0.3f", real'(sent) / real'(cycles));
-        if (cycles > sent + FillCycles) begin
+      if (job < 2) begin
+        $display("resampler: %0d quads from %0d requests in %0d cycles at full rate%s, %0d held",
+                 outputs, sent, cycles, job == 1 ? ", 10-tap horizontal" : "", holds);
+        $display("PERF resampler_requests_per_clock%s %0.3f", job == 1 ? "_10tap" : "",
+                 real'(sent) / real'(cycles));
+        if (cycles > sent + holds + FillCycles) begin
           errors++;
           $error("%0d requests took %0d cycles at full rate", sent, cycles);
         end
