@@ -108,10 +108,25 @@ module afl_resampler_chk
     end
   end
 
+  // Warp blocks are 4x4 in one footprint, never in a wide window or a row group
   function automatic logic warp_blocks_fit(input afl_src_rec_t rec);
+    if (rec.plan.wide || rec.plan.rgroup) begin
+      return 1'b0;
+    end
     for (int lane = 0; lane < PPC; lane++) begin
       if (rec.plan.part_lanes[lane] && (int'(rec.plan.col[lane]) > FP_COLS - 4
                                         || int'(rec.plan.row[lane]) > FP_ROWS - 4)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A served lane's first column lies in its window, and ten taps fit a wide one
+  function automatic logic columns_fit(input afl_src_rec_t rec);
+    for (int lane = 0; lane < PPC; lane++) begin
+      if (rec.plan.part_lanes[lane] && (rec.plan.wide ? int'(rec.plan.col[lane]) > WIDE_COLS - 10
+                                        : int'(rec.plan.col[lane]) >= FP_COLS)) begin
         return 1'b0;
       end
     end
@@ -128,6 +143,9 @@ module afl_resampler_chk
       in_rec
   ));
 
+  a_columns_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> columns_fit(in_rec));
+
   a_split_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_take && split_open_q |-> in_rec.dest.lanes == last_dest_q.lanes
@@ -138,6 +156,79 @@ module afl_resampler_chk
   a_part_dest :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_take && !in_rec.plan.part_last |-> !in_rec.dest.pass_end);
+
+  // Wide pairs: a left half is followed by its right half, with the same plan
+  // and record, and only the right half can end the quad or the pass
+  logic left_open_q;
+  afl_src_rec_t left_rec_q;
+  logic in_left;
+  logic in_right;
+  afl_src_rec_t in_rec_as_left;
+
+  assign in_left  = in_rec.plan.wide && !in_rec.plan.wide_right;
+  assign in_right = in_rec.plan.wide && in_rec.plan.wide_right;
+
+  always_comb begin
+    in_rec_as_left = in_rec;
+    in_rec_as_left.plan.wide_right = 1'b0;
+    in_rec_as_left.plan.part_last = 1'b0;
+    in_rec_as_left.dest.pass_end = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left_open_q <= 1'b0;
+    end else if (in_take) begin
+      left_open_q <= in_left;
+      left_rec_q  <= in_rec;
+    end
+  end
+
+  a_left_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_take && in_left |-> !in_rec.plan.part_last && !in_rec.dest.pass_end);
+
+  a_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> left_open_q == in_right);
+
+  a_pair_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_take && in_right |-> in_rec_as_left == left_rec_q);
+
+  // Row groups: a lane's group 1 follows its group 0 within the quad, once each
+  logic [PPC-1:0] group0_lanes_q;
+  logic [PPC-1:0] group1_lanes_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group0_lanes_q <= '0;
+      group1_lanes_q <= '0;
+    end else if (in_take && !in_left) begin
+      if (in_rec.plan.part_last) begin
+        group0_lanes_q <= '0;
+        group1_lanes_q <= '0;
+      end else if (in_rec.plan.rgroup) begin
+        group1_lanes_q <= group1_lanes_q | in_rec.plan.part_lanes;
+      end else begin
+        group0_lanes_q <= group0_lanes_q | in_rec.plan.part_lanes;
+      end
+    end
+  end
+
+  a_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_take && !in_left && in_rec.plan.rgroup |-> (in_rec.plan.part_lanes & ~group0_lanes_q) == '0
+      && (in_rec.plan.part_lanes & group1_lanes_q) == '0);
+
+  a_group_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_take && !in_left && !in_rec.plan.rgroup |-> (in_rec.plan.part_lanes & group0_lanes_q) == '0);
+
+  c_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) in_take && in_right);
+
+  c_group :
+  cover property (@(posedge clk) disable iff (!rst_n) in_take && in_rec.plan.rgroup);
 
   c_out_stall :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
