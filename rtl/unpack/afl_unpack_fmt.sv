@@ -88,6 +88,7 @@ module afl_unpack_fmt
   logic [PPC-1:0] live;
   int unsigned taps_x;
   int unsigned taps_y;
+  int unsigned first_col;
   logic [FP_PIXELS-1:0] sampled;
 
   function automatic int unsigned taps(input afl_filter_len_e length);
@@ -99,19 +100,27 @@ module afl_unpack_fmt
     endcase
   endfunction
 
-  // A request serves the lanes of its own part; warp lanes take 4x4 taps
+  // A request serves the lanes of its own part; warp lanes take 4x4 taps.
+  // Columns count across a wide pair's window, whose right half starts at
+  // column 8, and a 10-tap vertical filter reads five rows per row group.
   assign rec = afl_src_rec_t'(in.rec);
   assign live = rec.plan.part_lanes;
   assign taps_x = rec.plan.warp ? 4 : taps(cfg.cfg.slot[in.slot].sclr.length_x);
-  assign taps_y = rec.plan.warp ? 4 : taps(cfg.cfg.slot[in.slot].sclr.length_y);
+  assign taps_y = rec.plan.warp ? 4
+      : cfg.cfg.slot[in.slot].sclr.length_y == FILTER_10TAP ? RGROUP_TAPS
+      : taps(
+      cfg.cfg.slot[in.slot].sclr.length_y
+  );
+  assign first_col = rec.plan.wide && rec.plan.wide_right ? FP_COLS : 0;
 
   always_comb begin
     sampled = '0;
     for (int row = 0; row < FP_ROWS; row++) begin
       for (int col = 0; col < FP_COLS; col++) begin
         for (int lane = 0; lane < PPC; lane++) begin
-          if (live[lane] && col >= int'(rec.plan.col[lane])
-              && col < int'(rec.plan.col[lane]) + int'(taps_x) && row >= int'(rec.plan.row[lane])
+          if (live[lane] && col + int'(first_col) >= int'(rec.plan.col[lane])
+              && col + int'(first_col) < int'(rec.plan.col[lane]) + int'(taps_x)
+              && row >= int'(rec.plan.row[lane])
               && row < int'(rec.plan.row[lane]) + int'(taps_y)) begin
             sampled[FP_COLS*row+col] = 1'b1;
           end
