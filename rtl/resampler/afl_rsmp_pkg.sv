@@ -11,7 +11,7 @@ package afl_rsmp_pkg;
   localparam int unsigned GUARD_BITS = 4;
   localparam int unsigned ALIGN_W = 16;
   localparam int unsigned PROD_W = SRC_COMP_W + TAP_COEF_W;
-  localparam int unsigned SUM_W = PROD_W + 4;
+  localparam int unsigned SUM_W = PROD_W + 3;
   localparam int unsigned CONV_SUM_W = SUM_W + 3;
   localparam int unsigned ADJUST_W = 9;
   localparam int unsigned GAIN_W = CONV_SUM_W + ADJUST_W + 1;
