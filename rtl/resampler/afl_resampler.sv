@@ -18,6 +18,7 @@ module afl_resampler
 );
 
   localparam int unsigned BlockStages = 19;
+  localparam int unsigned VerticalCoefStages = 9;
   localparam int unsigned Comps = 4;
   localparam int unsigned ColorComps = 3;
 
@@ -116,6 +117,18 @@ module afl_resampler
   afl_src_pixel_t [PPC-1:0] filtered;
 
   for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
+    coef_t [LONG_TAPS-1:0] coef_v_late;
+
+    afl_rsmp_delay #(
+        .WIDTH ($bits(coef_v_late)),
+        .STAGES(VerticalCoefStages)
+    ) u_coef_v (
+        .clk   (clk),
+        .enable(enable),
+        .in    (coef_v_s[lane]),
+        .out   (coef_v_late)
+    );
+
     for (genvar comp = 0; comp < Comps; comp++) begin : g_comp
       afl_comp_t [BLOCK-1:0][BLOCK-1:0] tap;
 
@@ -132,7 +145,7 @@ module afl_resampler
           .enable      (enable),
           .tap         (tap),
           .coef_h      (coef_h_s[lane]),
-          .coef_v      (coef_v_s[lane]),
+          .coef_v_late (coef_v_late),
           .fp16        (fp16_s),
           .conv        (conv_s),
           .one_x       (one_x_s[lane]),

@@ -15,7 +15,9 @@ module afl_rsmp_block
 
     input afl_comp_t [    BLOCK-1:0][BLOCK-1:0] tap,
     input coef_t     [    BLOCK-1:0][BLOCK-1:0] coef_h,
-    input coef_t     [LONG_TAPS-1:0]            coef_v,
+    // Vertical coefficients come nine clocks after the taps, delayed once per
+    // lane outside because every component of a lane shares them
+    input coef_t     [LONG_TAPS-1:0]            coef_v_late,
 
     input logic                fp16,
     input logic                conv,
@@ -62,7 +64,6 @@ module afl_rsmp_block
   // Stage 0: inputs
   afl_comp_t [BLOCK-1:0][BLOCK-1:0] tap_0;
   coef_t [BLOCK-1:0][BLOCK-1:0] coef_h_0;
-  coef_t [LONG_TAPS-1:0] coef_v_0;
   control_t control_0;
   afl_comp_t near_0;
 
@@ -83,7 +84,6 @@ module afl_rsmp_block
     if (enable) begin
       tap_0 <= tap;
       coef_h_0 <= coef_h;
-      coef_v_0 <= coef_v;
       near_0 <= near;
       control_0.fp16 <= fp16;
       control_0.conv <= conv;
@@ -273,15 +273,7 @@ module afl_rsmp_block
   /* verilator lint_on UNUSEDSIGNAL */
   coef_t [LONG_TAPS-1:0] coef_v_9;
 
-  afl_rsmp_delay #(
-      .WIDTH ($bits(coef_v_0)),
-      .STAGES(8)
-  ) u_coef_v_8 (
-      .clk   (clk),
-      .enable(enable),
-      .in    (coef_v_0),
-      .out   (coef_v_8)
-  );
+  assign coef_v_8 = coef_v_late;
 
   always_comb begin
     for (int row = 0; row < BLOCK; row++) begin
