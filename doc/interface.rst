@@ -691,8 +691,8 @@ with cx the horizontal coefficients of the phase. The vertical pass then gives
 T(cy, h_0 .. h_{N-1}). An axis with a 1-tap filter does no arithmetic: its
 pass passes the one tap unchanged, so a 1-tap by 1-tap slot outputs the source
 pixel exactly. The h_j are 20-bit words of the same kind as the source
-(a saturated code, or FP16 rounded once), which is the strip buffer's format,
-so the horizontal pass rounds once and the vertical pass rounds once.
+(a saturated code, or FP16 rounded once), so the horizontal pass rounds once
+and the vertical pass rounds once.
 
 **LDC mode (1).** Warp passes filter each pixel with 4x4 taps, the block
 that "Warp footprints" places around the source position, with the phases
