@@ -37,7 +37,7 @@ First review
      - One tracker entry per burst keeps only 1 or 2 KB in flight for 32Bx8 and 64Bx4 lines, far below the 16 bytes per clock an ARGB8 layer needs at 200 cycles of latency.
      - high
      - A tracker entry is a whole line with up to eight bursts, ID ``{0, entry, burst}``, 9-bit ``arid``, 8 KB in flight for every shape.
-     - ``dv/unit/rd_dma`` (every shape); AXI ID checker in every top-level test; per-shape bandwidth test not written yet.
+     - ``dv/unit/rd_dma`` (every shape); AXI ID checker in every top-level test; ``perf_shapes``: one ARGB8 layer at 1:1 per line shape, 3.497 (32Bx8, a known failure against 3.5) and 3.595 to 3.599 pixels per clock.
    * - 4
      - With the set taken from the first word's bank, 128Bx2 and 64Bx4 lines reach only the even sets and two lines of one footprint can share a set, so a shape with one way waits on itself.
      - high

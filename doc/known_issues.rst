@@ -16,6 +16,12 @@ Failing tests
   engine and has not been traced.
 * ``perf_warp_yuv`` (large): an NV12 warp with 2-tap vertical chroma gives
   1.78 pixels per clock with 25 % read stalls, below 90 % of the stated 2.0.
+* ``perf_shapes`` (large): one ARGB8 layer at 1:1 (512x256, 200 cycles of
+  read latency, 25 % R stalls, up to 256 reads accepted by the memory) gives
+  3.497 pixels per clock with 32Bx8 lines, below 3.5, and 3.595 to 3.599 with
+  the other three shapes. The figure counts the whole job, descriptor fetch
+  and pipeline fill included; where the 32Bx8 shape loses its 3 % has not
+  been traced.
 
 Targets
 -------

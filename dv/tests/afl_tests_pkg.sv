@@ -24,6 +24,7 @@ package afl_tests_pkg;
   `include "afl_scale_tests.svh"
   `include "afl_warp_tests.svh"
   `include "afl_yuv_smoke_tests.svh"
+  `include "afl_bandwidth_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -100,6 +101,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_yuv_smoke_test)
     `AFL_ADD_TEST(afl_perf_yuv_4layer_test)
     `AFL_ADD_TEST(afl_yuv_config_test)
+    `AFL_ADD_TEST(afl_perf_shapes_test)
 `endif
   endfunction
 
