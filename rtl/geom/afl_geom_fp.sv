@@ -3,8 +3,7 @@
 // position into its first tap and phases, and flag lanes for fill. First taps
 // are clamped to within a block of the source box, which changes no sample
 // because the cache clamps every tap to the box, and lets far-out lanes share
-// a footprint. A quad with a 10-tap axis is sent whole, with its window at
-// its smallest tap.
+// a footprint.
 module afl_geom_fp
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -46,15 +45,6 @@ module afl_geom_fp
     case (length)
       FILTER_5TAP: return afl_tap_t'(2);
       FILTER_10TAP: return afl_tap_t'(4);
-      default: return '0;
-    endcase
-  endfunction
-
-  function automatic afl_tap_t tap_span(input afl_filter_len_e length);
-    case (length)
-      FILTER_2TAP: return afl_tap_t'(1);
-      FILTER_5TAP: return afl_tap_t'(4);
-      FILTER_10TAP: return afl_tap_t'(9);
       default: return '0;
     endcase
   endfunction
@@ -143,7 +133,6 @@ module afl_geom_fp
   // Stage 2: first taps, phases, fill and clamp box
   afl_geom_quad_t item_2;
   logic warp_2;
-  logic whole_2;
   logic [3:0] block_x_2;
   logic [3:0] block_y_2;
   logic [PPC-1:0] lanes_2;
@@ -154,20 +143,15 @@ module afl_geom_fp
   logic [PPC-1:0][PHASE_W-1:0] phase_y_2;
   logic transpose_2;
   afl_box_t clamp_2;
-  afl_filter_len_e length_x_2;
-  afl_filter_len_e length_y_2;
 
   always_ff @(posedge clk) begin
     if (enable) begin
       item_2 <= item_1;
       warp_2 <= warp_1;
-      whole_2 <= !warp_1 && (length_x_1 == FILTER_10TAP || length_y_1 == FILTER_10TAP);
       block_x_2 <= warp_1 ? 4'd4 : block(length_x_1);
       block_y_2 <= warp_1 ? 4'd4 : block(length_y_1);
       lanes_2 <= lanes_1;
       transpose_2 <= warp_1 ? 1'b0 : transpose_1;
-      length_x_2 <= length_x_1;
-      length_y_2 <= length_y_1;
       for (int lane = 0; lane < PPC; lane++) begin
         afl_tap_t int_x;
         afl_tap_t int_y;
@@ -211,58 +195,23 @@ module afl_geom_fp
     end
   end
 
-  // Stage 3: scale window corner and span, clamped warp taps
-  afl_tap_t window_x_2;
-  afl_tap_t window_y_2;
-  afl_tap_t last_x_2;
-  afl_tap_t last_y_2;
-
-  always_comb begin
-    window_x_2 = tap_x_2[0];
-    window_y_2 = tap_y_2[0];
-    last_x_2   = tap_x_2[0];
-    last_y_2   = tap_y_2[0];
-    for (int lane = 1; lane < PPC; lane++) begin
-      if (tap_x_2[lane] < window_x_2) begin
-        window_x_2 = tap_x_2[lane];
-      end
-      if (tap_y_2[lane] < window_y_2) begin
-        window_y_2 = tap_y_2[lane];
-      end
-      if (tap_x_2[lane] > last_x_2) begin
-        last_x_2 = tap_x_2[lane];
-      end
-      if (tap_y_2[lane] > last_y_2) begin
-        last_y_2 = tap_y_2[lane];
-      end
-    end
-  end
-
+  // Stage 3: taps clamped to a block of the source box
   always_ff @(posedge clk) begin
     if (enable) begin
       taps.quad <= item_2;
       taps.warp <= warp_2;
-      taps.whole <= whole_2;
       taps.block_x <= block_x_2;
       taps.block_y <= block_y_2;
       taps.lanes <= lanes_2;
       taps.fill <= fill_2 & lanes_2;
       for (int lane = 0; lane < PPC; lane++) begin
-        taps.tap_x[lane] <= whole_2 ? tap_x_2[lane] : clamp_block(
-            tap_x_2[lane], clamp_2.x0, clamp_2.x1 - 1'b1, block_x_2
-        );
-        taps.tap_y[lane] <= whole_2 ? tap_y_2[lane] : clamp_block(
-            tap_y_2[lane], clamp_2.y0, clamp_2.y1 - 1'b1, block_y_2
-        );
+        taps.tap_x[lane] <= clamp_block(tap_x_2[lane], clamp_2.x0, clamp_2.x1 - 1'b1, block_x_2);
+        taps.tap_y[lane] <= clamp_block(tap_y_2[lane], clamp_2.y0, clamp_2.y1 - 1'b1, block_y_2);
       end
       taps.phase_x <= phase_x_2;
       taps.phase_y <= phase_y_2;
       taps.transpose <= transpose_2;
       taps.clamp <= clamp_2;
-      taps.window_x <= window_x_2;
-      taps.window_y <= window_y_2;
-      taps.span_x <= last_x_2 + tap_span(length_x_2);
-      taps.span_y <= last_y_2 + tap_span(length_y_2);
     end
   end
 

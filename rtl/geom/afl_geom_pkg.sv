@@ -84,21 +84,16 @@ package afl_geom_pkg;
   typedef struct packed {
     afl_geom_quad_t              quad;
     logic                        warp;
-    logic                        whole;      // one request, window at the smallest tap
     logic [3:0]                  block_x;    // taps per lane
     logic [3:0]                  block_y;
     logic [PPC-1:0]              lanes;
     logic [PPC-1:0]              fill;
-    afl_tap_t [PPC-1:0]          tap_x;      // first tap, clamped unless whole
+    afl_tap_t [PPC-1:0]          tap_x;      // first tap, clamped to a block of the box
     afl_tap_t [PPC-1:0]          tap_y;
     logic [PPC-1:0][PHASE_W-1:0] phase_x;
     logic [PPC-1:0][PHASE_W-1:0] phase_y;
     logic                        transpose;
     afl_box_t                    clamp;      // source box
-    afl_tap_t                    window_x;   // window and tap span when whole
-    afl_tap_t                    window_y;
-    afl_tap_t                    span_x;
-    afl_tap_t                    span_y;
   } afl_geom_taps_t;
 
   // Pairwise tap relations of a quad, [a][b] compares lane b with lane a
