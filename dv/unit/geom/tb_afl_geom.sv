@@ -7,6 +7,7 @@ module tb_afl_geom;
   localparam int FillCycles = 60;
   localparam int unsigned TimeoutCycles = 2_000_000;
   localparam int unsigned Jobs = 12;
+  localparam int unsigned Tap10Jobs = 8;
   localparam int unsigned PassesPerJob = 30;
   localparam int unsigned Area = 512;
   localparam longint Unit = 64'h1_0000;
@@ -43,6 +44,13 @@ module tb_afl_geom;
   int in_rate;
   int out_rate;
   bit general;
+  bit tap10;
+  int wide_pairs;
+  int second_groups;
+  int right_outside;
+  int left_outside;
+  int below_outside;
+  int above_outside;
 
   function automatic longint max2(input longint a, input longint b);
     return a > b ? a : b;
@@ -110,8 +118,6 @@ module tb_afl_geom;
         afl_quad_t quad;
         longint tap_x[PPC];
         longint tap_y[PPC];
-        longint window_x;
-        longint window_y;
         quad = '0;
         rec = '0;
         quad.x = COORD_W'(x);
@@ -125,8 +131,6 @@ module tb_afl_geom;
         quad.tile_x = pass.tile_x;
         quad.tile_y = pass.tile_y;
         quad.tile_box = pass.tile_box;
-        window_x = 0;
-        window_y = 0;
         for (int lane = 0; lane < PPC; lane++) begin
           longint px;
           longint py;
@@ -150,25 +154,25 @@ module tb_afl_geom;
               || py < longint'(s.src_rect.top) || py >= longint'(s.src_rect.bottom));
           tap_x[lane] = first_tap(px, length_of(s, 1'b0));
           tap_y[lane] = first_tap(py, length_of(s, 1'b1));
-          window_x = lane == 0 ? tap_x[lane] : min2(window_x, tap_x[lane]);
-          window_y = lane == 0 ? tap_y[lane] : min2(window_y, tap_y[lane]);
           rec.plan.phase_x[lane] = PHASE_W'(px >> 11);
           rec.plan.phase_y[lane] = PHASE_W'(py >> 11);
         end
         rec.plan.transpose = s.ctrl.transpose;
-        model_requests(pass, s, quad, rec, tap_x, tap_y, window_x, window_y);
+        model_requests(pass, s, quad, rec, tap_x, tap_y);
       end
     end
   endtask
 
-  // Requests of one quad: whole with a 10-tap axis, else cut so that every
-  // request's tap blocks fit the footprint
+  // Requests of one quad, cut so that every request's tap blocks fit the
+  // footprint, or the wide window of a 10-tap horizontal filter. A 10-tap
+  // vertical filter sends each request twice, for its two row groups.
   task automatic model_requests(input afl_pass_t pass, input afl_slot_cfg_t s,
                                 input afl_quad_t quad, input afl_src_rec_t quad_rec,
-                                input longint raw_x[PPC], input longint raw_y[PPC],
-                                input longint min_x, input longint min_y);
+                                input longint raw_x[PPC], input longint raw_y[PPC]);
     longint block_x;
     longint block_y;
+    longint room_x;
+    longint room_y;
     longint box_x0;
     longint box_y0;
     longint box_x1;
@@ -176,23 +180,25 @@ module tb_afl_geom;
     longint tx[PPC];
     longint ty[PPC];
     logic [PPC-1:0] remain;
-    bit whole;
+    bit wide;
+    bit grouped;
     block_x = tap_count(length_of(s, 1'b0));
     block_y = tap_count(length_of(s, 1'b1));
-    whole   = block_x == 10 || block_y == 10;
-    box_x0  = longint'(s.src_rect.left[31:16]);
-    box_y0  = longint'(s.src_rect.top[31:16]);
-    box_x1  = (longint'(s.src_rect.right) + Unit - 1) >> 16;
-    box_y1  = (longint'(s.src_rect.bottom) + Unit - 1) >> 16;
+    wide = block_x == 10;
+    grouped = block_y == 10;
+    room_x = (wide ? WIDE_COLS : FP_COLS) - block_x;
+    room_y = grouped ? 0 : FP_ROWS - block_y;
+    box_x0 = longint'(s.src_rect.left[31:16]);
+    box_y0 = longint'(s.src_rect.top[31:16]);
+    box_x1 = (longint'(s.src_rect.right) + Unit - 1) >> 16;
+    box_y1 = (longint'(s.src_rect.bottom) + Unit - 1) >> 16;
     for (int lane = 0; lane < PPC; lane++) begin
-      tx[lane] = whole ? raw_x[lane] : clamp3(raw_x[lane], box_x0 - block_x + 1, box_x1 - 1);
-      ty[lane] = whole ? raw_y[lane] : clamp3(raw_y[lane], box_y0 - block_y + 1, box_y1 - 1);
+      tx[lane] = clamp3(raw_x[lane], box_x0 - block_x + 1, box_x1 - 1);
+      ty[lane] = clamp3(raw_y[lane], box_y0 - block_y + 1, box_y1 - 1);
     end
     remain = quad.lanes & ~quad.fill;
     do begin
-      afl_fp_req_t req;
       afl_src_rec_t rec;
-      afl_quad_t part;
       logic [PPC-1:0] group;
       longint window_x;
       longint window_y;
@@ -200,71 +206,73 @@ module tb_afl_geom;
       longint end_y;
       int left;
       int top;
+      int halves;
+      int groups;
       rec = quad_rec;
-      part = quad;
       left = -1;
       top = -1;
       group = '0;
-      window_x = min_x;
-      window_y = min_y;
-      if (whole) begin
-        group = remain;
-        end_x = -1;
-        end_y = -1;
-        for (int lane = 0; lane < PPC; lane++) begin
-          rec.plan.col[lane] = WIDE_COL_W'(unsigned'(FP_COL_W'(tx[lane] - min_x)));
-          rec.plan.row[lane] = FP_ROW_W'(ty[lane] - min_y);
+      window_x = 0;
+      window_y = 0;
+      for (int lane = 0; lane < PPC; lane++) begin
+        if (remain[lane] && (left < 0 || tx[lane] < tx[left])) left = lane;
+      end
+      for (int lane = 0; lane < PPC; lane++) begin
+        if (remain[lane] && tx[lane] - tx[left] <= room_x && (top < 0 || ty[lane] < ty[top])) begin
+          top = lane;
+        end
+      end
+      for (int lane = 0; lane < PPC; lane++) begin
+        group[lane] = left >= 0 && remain[lane] && tx[lane] - tx[left] <= room_x
+            && ty[lane] - ty[top] <= room_y;
+      end
+      if (left >= 0) begin
+        window_x = tx[left];
+        window_y = ty[top];
+      end
+      end_x = window_x + block_x - 1;
+      end_y = window_y + block_y - 1;
+      for (int lane = 0; lane < PPC; lane++) begin
+        rec.plan.col[lane] = group[lane] ? WIDE_COL_W'(tx[lane] - window_x) : '0;
+        rec.plan.row[lane] = group[lane] ? FP_ROW_W'(ty[lane] - window_y) : '0;
+        if (!group[lane]) begin
+          rec.plan.phase_x[lane] = '0;
+          rec.plan.phase_y[lane] = '0;
+        end else begin
           end_x = max2(end_x, tx[lane] + block_x - 1);
           end_y = max2(end_y, ty[lane] + block_y - 1);
         end
-      end else begin
-        for (int lane = 0; lane < PPC; lane++) begin
-          if (remain[lane] && (left < 0 || tx[lane] < tx[left])) left = lane;
-        end
-        for (int lane = 0; lane < PPC; lane++) begin
-          if (remain[lane] && tx[lane] - tx[left] <= FP_COLS - block_x
-              && (top < 0 || ty[lane] < ty[top])) begin
-            top = lane;
-          end
-        end
-        for (int lane = 0; lane < PPC; lane++) begin
-          group[lane] = left >= 0 && remain[lane] && tx[lane] - tx[left] <= FP_COLS - block_x
-              && ty[lane] - ty[top] <= FP_ROWS - block_y;
-        end
-        if (left >= 0) begin
-          window_x = tx[left];
-          window_y = ty[top];
-        end
-        end_x = window_x + block_x - 1;
-        end_y = window_y + block_y - 1;
-        for (int lane = 0; lane < PPC; lane++) begin
-          rec.plan.col[lane] = group[lane] ? WIDE_COL_W'(tx[lane] - window_x) : '0;
-          rec.plan.row[lane] = group[lane] ? FP_ROW_W'(ty[lane] - window_y) : '0;
-          if (!group[lane]) begin
-            rec.plan.phase_x[lane] = '0;
-            rec.plan.phase_y[lane] = '0;
-          end else begin
-            end_x = max2(end_x, tx[lane] + block_x - 1);
-            end_y = max2(end_y, ty[lane] + block_y - 1);
-          end
+      end
+      remain = remain & ~group;
+      rec.plan.part_lanes = group;
+      rec.plan.wide = wide && group != '0;
+      halves = wide && group != '0 ? 2 : 1;
+      groups = grouped && group != '0 ? 2 : 1;
+      for (int row_group = 0; row_group < groups; row_group++) begin
+        for (int half = 0; half < halves; half++) begin
+          afl_fp_req_t req;
+          afl_quad_t part;
+          bit last;
+          last = remain == '0 && row_group == groups - 1 && half == halves - 1;
+          part = quad;
+          part.pass_end = quad.pass_end && last;
+          rec.plan.part_last = last;
+          rec.plan.wide_right = half == 1;
+          rec.plan.rgroup = row_group == 1;
+          rec.dest = dest_pack(part);
+          req = '0;
+          req.nofetch = pass.background || group == '0;
+          req.slot = pass.slot;
+          req.x = (COORD_W + 1)'(window_x + half * FP_COLS);
+          req.y = (COORD_W + 1)'(window_y + row_group * RGROUP_TAPS);
+          req.clamp.x0 = COORD_W'(clamp3(window_x, box_x0, box_x1 - 1));
+          req.clamp.y0 = COORD_W'(clamp3(window_y, box_y0, box_y1 - 1));
+          req.clamp.x1 = COORD_W'(clamp3(end_x, box_x0, box_x1 - 1) + 1);
+          req.clamp.y1 = COORD_W'(clamp3(end_y, box_y0, box_y1 - 1) + 1);
+          req.rec = rec;
+          expected.push_back(req);
         end
       end
-      remain = whole ? '0 : remain & ~group;
-      part.pass_end = quad.pass_end && remain == '0;
-      rec.plan.part_lanes = group;
-      rec.plan.part_last = remain == '0;
-      rec.dest = dest_pack(part);
-      req = '0;
-      req.nofetch = pass.background || group == '0;
-      req.slot = pass.slot;
-      req.x = (COORD_W + 1)'(window_x);
-      req.y = (COORD_W + 1)'(window_y);
-      req.clamp.x0 = COORD_W'(clamp3(window_x, box_x0, box_x1 - 1));
-      req.clamp.y0 = COORD_W'(clamp3(window_y, box_y0, box_y1 - 1));
-      req.clamp.x1 = COORD_W'(clamp3(end_x, box_x0, box_x1 - 1) + 1);
-      req.clamp.y1 = COORD_W'(clamp3(end_y, box_y0, box_y1 - 1) + 1);
-      req.rec = rec;
-      expected.push_back(req);
     end while (remain != '0);
   endtask
 
@@ -328,6 +336,27 @@ module tb_afl_geom;
         s.ctrl.filter_bypass = $urandom_range(0, 3) == 0;
         s.ctrl.filter_mode = $urandom_range(0, 3) == 0 ? FILTER_CONV2D : FILTER_POLYPHASE;
       end
+      if (tap10) begin
+        s.ctrl.flip_x = 1'($urandom());
+        s.ctrl.flip_y = 1'($urandom());
+        s.ctrl.transpose = $urandom_range(0, 3) == 0;
+        s.step_x = pick_step();
+        s.step_y = pick_step();
+        s.sclr.length_x = afl_filter_len_e'($urandom_range(0, 3));
+        s.sclr.length_y = afl_filter_len_e'($urandom_range(0, 3));
+        case ($urandom_range(
+            0, 2
+        ))
+          0: s.sclr.length_x = FILTER_10TAP;
+          1: s.sclr.length_y = FILTER_10TAP;
+          default: begin
+            s.sclr.length_x = FILTER_10TAP;
+            s.sclr.length_y = FILTER_10TAP;
+          end
+        endcase
+        s.ctrl.filter_bypass = $urandom_range(0, 7) == 0;
+        s.ctrl.filter_mode   = FILTER_POLYPHASE;
+      end
       src_left = longint'($urandom_range(0, 300)) * Unit;
       src_top  = longint'($urandom_range(0, 300)) * Unit;
       if ($urandom_range(0, 1) == 1) begin
@@ -343,6 +372,19 @@ module tb_afl_geom;
     end
     cfg.cfg = desc;
   endtask
+
+  // Scale steps of the 10-tap jobs: mostly 1:1, 2:1 and 4:1, some upscales
+  function automatic logic [31:0] pick_step();
+    case ($urandom_range(
+        0, 4
+    ))
+      0: return 32'h1_0000;
+      1: return 32'h2_0000;
+      2: return 32'h4_0000;
+      3: return $urandom_range(32'h4000, 32'h1_0000);
+      default: return $urandom_range(32'h1_0000, 32'h4_0000);
+    endcase
+  endfunction
 
   // A random pass over a random tile
   function automatic afl_pass_t random_pass();
@@ -404,6 +446,7 @@ module tb_afl_geom;
         if (rec.dest.fill != '0) begin
           filled++;
         end
+        count_edges(want);
         if (req_s.data !== want) begin
           errors++;
           if (errors < 10) begin
@@ -418,6 +461,30 @@ module tb_afl_geom;
       end
     end
   end
+
+  // Wide pairs and row groups, and halves or groups wholly outside their clamp box
+  function automatic void count_edges(input afl_fp_req_t req);
+    afl_src_rec_t rec;
+    int x;
+    int y;
+    rec = req.rec;
+    x   = int'(req.x);
+    y   = int'(req.y);
+    if (rec.plan.wide && rec.plan.wide_right) begin
+      wide_pairs++;
+      if (x >= int'(req.clamp.x1)) right_outside++;
+    end
+    if (rec.plan.wide && !rec.plan.wide_right && x + FP_COLS <= int'(req.clamp.x0)) begin
+      left_outside++;
+    end
+    if (rec.plan.rgroup) begin
+      second_groups++;
+      if (y >= int'(req.clamp.y1)) below_outside++;
+    end
+    if (rec.plan.part_lanes != '0 && !rec.plan.rgroup && y + FP_ROWS <= int'(req.clamp.y0)) begin
+      above_outside++;
+    end
+  endfunction
 
   // Output pacing
   always @(negedge clk) begin
@@ -526,6 +593,13 @@ module tb_afl_geom;
     items = 0;
     filled = 0;
     general = 1'b0;
+    tap10 = 1'b0;
+    wide_pairs = 0;
+    second_groups = 0;
+    right_outside = 0;
+    left_outside = 0;
+    below_outside = 0;
+    above_outside = 0;
     in_rate = 100;
     out_rate = 100;
     pass_s.valid = 1'b0;
@@ -562,6 +636,26 @@ module tb_afl_geom;
       end
     end
 
+    // 10-tap slots: wide pairs, row groups and the source edges
+    general = 1'b0;
+    tap10   = 1'b1;
+    for (int job = 0; job < Tap10Jobs; job++) begin
+      int cycles;
+      int outputs;
+      in_rate  = $urandom_range(20, 100);
+      out_rate = $urandom_range(20, 100);
+      run_job(cycles, outputs);
+    end
+    tap10 = 1'b0;
+    $display("10-tap: %0d wide pairs, %0d right and %0d left halves outside the box", wide_pairs,
+             right_outside, left_outside);
+    $display("10-tap: %0d second row groups, %0d below and %0d first groups above the box",
+             second_groups, below_outside, above_outside);
+    if (right_outside == 0 || below_outside == 0) begin
+      errors++;
+      $error("10-tap jobs sent no right half or row group wholly outside its clamp box");
+    end
+
     // Request rates of downscales, one slot over a 256x128 destination
     in_rate  = 100;
     out_rate = 100;
@@ -569,6 +663,9 @@ module tb_afl_geom;
     run_downscale("4to1_5tap", 32'h4_0000, FILTER_5TAP);
     run_downscale("2to1_2tap", 32'h2_0000, FILTER_2TAP);
     run_downscale("4to1_1tap", 32'h4_0000, FILTER_1TAP);
+    run_downscale("1to1_10tap", 32'h1_0000, FILTER_10TAP);
+    run_downscale("2to1_10tap", 32'h2_0000, FILTER_10TAP);
+    run_downscale("4to1_10tap", 32'h4_0000, FILTER_10TAP);
 
     if (errors != 0) begin
       $fatal(1, "tb_afl_geom: %0d errors", errors);
