@@ -24,6 +24,7 @@ package afl_tests_pkg;
   `include "afl_scale_tests.svh"
   `include "afl_warp_tests.svh"
   `include "afl_yuv_smoke_tests.svh"
+  `include "afl_tap10_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -100,6 +101,12 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_yuv_smoke_test)
     `AFL_ADD_TEST(afl_perf_yuv_4layer_test)
     `AFL_ADD_TEST(afl_yuv_config_test)
+    `AFL_ADD_TEST(afl_tap10_scale_test)
+    `AFL_ADD_TEST(afl_tap10_orient_test)
+    `AFL_ADD_TEST(afl_tap10_override_test)
+    `AFL_ADD_TEST(afl_tap10_edges_test)
+    `AFL_ADD_TEST(afl_tap10_fp16_test)
+    `AFL_ADD_TEST(afl_perf_tap10_test)
 `endif
   endfunction
 
