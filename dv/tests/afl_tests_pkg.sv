@@ -25,6 +25,7 @@ package afl_tests_pkg;
   `include "afl_warp_tests.svh"
   `include "afl_yuv_smoke_tests.svh"
   `include "afl_tap10_tests.svh"
+  `include "afl_yuv_filter_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -107,6 +108,10 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_tap10_edges_test)
     `AFL_ADD_TEST(afl_tap10_fp16_test)
     `AFL_ADD_TEST(afl_perf_tap10_test)
+    `AFL_ADD_TEST(afl_yuv_poly_test)
+    `AFL_ADD_TEST(afl_yuv_conv_bypass_test)
+    `AFL_ADD_TEST(afl_yuv_warp_test)
+    `AFL_ADD_TEST(afl_yuv_warp_planar_test)
 `endif
   endfunction
 
