@@ -355,9 +355,11 @@ the geometry engine places inside the request's footprint. A quad whose
 blocks do not all fit one 8x5 footprint comes as several requests, each
 serving some of its lanes (``part_lanes``), and the resampler gathers the
 lanes and emits the quad after the request marked ``part_last``. Lanes that
-no request serves leave as zero. The whole unit moves as one pipeline of 20
-stages that advances when the output skid buffer has room, so it takes one
-request per clock.
+no request serves leave as zero. A 10-tap filter takes two requests for each
+set of lanes, a wide pair across or two row groups down, and the lanes leave
+with the second. The whole unit moves as one pipeline of 21 stages that
+advances when the output skid buffer has room, so it takes one request per
+clock.
 
 ``afl_rsmp_setup`` spends two stages per request. It reads the slot's
 fields, looks up the coefficients of every lane and cuts each lane's block
@@ -369,8 +371,8 @@ own coefficients. In scale mode all lanes of a quad share the phase of one
 axis (the vertical one, or the horizontal one when transposed), so the
 override store has PPC + 1 copies: one per lane for the lane's own axis and
 one for the shared axis, addressed with the phase of the first served lane.
-We keep only the first five coefficients of a table row, which is all a
-block uses.
+Each copy keeps all ten coefficients of a table row in three RAMs, one per
+64-bit table word, so the words can arrive in any order.
 
 ``afl_rsmp_block`` is the filter of one component of one lane, so the large
 build has sixteen of them. Its first stage finds the largest exponent and
@@ -386,32 +388,54 @@ convolution or bypass result and applies the output clamp. In scale mode
 the geometry engine places a bypass slot's blocks as 1-tap blocks, so the
 bypass takes the block's first tap there.
 
+The 10-tap filters reuse the 5x5 blocks. For a 10-tap horizontal filter the
+setup keeps the left half of each wide pair, and when the right half comes
+it cuts each lane's ten columns out of the 16-column window and sends them
+on as two slots in consecutive clocks: the lead with taps 0 to 4 of every
+row and the join with taps 5 to 9. A left half does no arithmetic, so a pair
+still takes two clocks. In its first stage the lead also reads the join's
+taps, which wait at the block's inputs in that clock, so that both slots
+align each row to the largest exponent of all ten taps. The join's adder
+tree then adds the lead's three first-level sums, which still sit in the
+first-level registers, to its own products. A row of ten taps therefore
+uses the same five multipliers and has the same latency as a row of five,
+and only the join gives a result. Because the clock after a right half
+belongs to its join, the input holds any request other than a left half
+for that clock. In a 10-tap pass the next request is the next left half,
+so the hold costs nothing there, but a request of another slot or a
+background quad right after a pair waits one clock.
+
+For a 10-tap vertical filter each lane's rows come in two groups of five.
+On group 0 each block runs the horizontal pass as usual and keeps its five
+row results, and the request gives no lane result. On group 1 the column
+reads the kept results as taps 0 to 4 and its own as taps 5 to 9, finds the
+exponent over all ten and sums them with ten multipliers and a four-level
+adder tree. Shorter filters take the same column with zero coefficients in
+taps 5 to 9, so every mode sees one more stage than before but keeps its
+rate and results. For example, a 10x10 quad at 1:1 comes as two wide pairs,
+left and right of group 0 and then of group 1, and takes four clocks.
+
 The unit testbench (``dv/unit/resampler``) drives random blocks, phases,
-split quads, override tables and FP16 values with large, tiny and special
-exponents through every mode and compares each quad with its own model of
+split quads, wide pairs, row groups in either order, override tables and
+FP16 values with large, tiny and special exponents through every mode and
+filter length and compares each quad with its own model of
 the interface specification's "Filters" section, which reads the default
 coefficients from the specification's tables.
 
 Block floating point keeps the multipliers at 20 x 10 bits: an FP16 tap
 aligned to its sum's exponent is an 11-bit mantissa with four guard bits
 and a sign, which fits the same signed 20-bit operand as a fixed-point
-code. Sums of five products are 33 bits, and the rounding stage takes up
+code. Sums of ten products still fit 33 bits, and the rounding stage takes up
 to 48 bits so the enhanced convolution value needs no second rounding.
 Every add, multiply, exponent compare and shift has a stage of its own.
 
-The cost is the price of filtering every lane from its own block: 480
-multipliers of 20 x 10 bits in the large build (25 for the rows and 5 for
-the column per lane and component). A strip-buffer path, in which the
-horizontal results of a source row are kept and shared by the destination
-rows below, would need far fewer. It is also the only way to reach the
-10-tap filters, whose ten columns or rows never fit one footprint. It is
-not built, so the configuration check refuses 10-tap lengths. When it is,
-its buffer is twelve ``afl_ram_1r1w`` rows of 17 quads of 320 bits (four
-20-bit components per pixel), which the RAM wrapper tiles from seven
-``fakeregfile_32x46`` macros per row, 84 in all.
-That is the smallest area of the organizations that give every row its
-own read port, which the vertical filter needs because it reads up to ten
-rows per clock.
+The cost is the price of filtering every lane from its own block: 560
+multipliers of 20 x 10 bits in the large build (25 for the rows and 10 for
+the column per lane and component) and 280 in the small build. The 10-tap
+filters added 80 of them, for the second half of the column, and COSTFLOPS.
+A strip-buffer path, in which the horizontal results of a source row are
+kept and shared by the destination rows below, would need far fewer
+multipliers for downscales. It is not built.
 
 Scale-mode rates follow from the requests per quad. At four pixels per
 clock a quad's blocks span 3 steps plus the taps, so 1:1 and upscales fit

@@ -104,8 +104,8 @@ module afl_rsmp_block
   end
 
   // Stage 1: exponents and specials per row and over the block. A lead slot
-  // also reads its join slot's taps, which wait at the inputs, and the join
-  // slot keeps the lead's row classes.
+  // also reads its join slot's taps, which wait in the setup's output
+  // register, and the join slot keeps the lead's row classes.
   tap_class_t [BLOCK-1:0] row_class_1;
   tap_class_t block_class_1;
   afl_comp_t [BLOCK-1:0][BLOCK-1:0] tap_1;
@@ -123,17 +123,17 @@ module afl_rsmp_block
       );
       for (int row = 0; row < BLOCK; row++) begin
         tap_class_t row_class;
-        row_class = '0;
+        tap_class_t join_class;
+        row_class  = '0;
+        join_class = '0;
         for (int col = 0; col < BLOCK; col++) begin
           row_class = class_merge(row_class,
                                   tap_class(tap_0[row][col], coef_h_0[row][col], control_0.fp16));
-          if (control_0.wide_lead) begin
-            row_class =
-                class_merge(row_class, tap_class(tap[row][col], coef_h[row][col], control_0.fp16));
-          end
+          join_class =
+              class_merge(join_class, tap_class(tap[row][col], coef_h[row][col], control_0.fp16));
         end
         if (!control_0.wide_join) begin
-          row_class_1[row] <= row_class;
+          row_class_1[row] <= control_0.wide_lead ? class_merge(row_class, join_class) : row_class;
         end
         block_class = class_merge(block_class, row_class);
       end

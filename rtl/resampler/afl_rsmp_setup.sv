@@ -289,6 +289,31 @@ module afl_rsmp_setup
     end
   end
 
+  // Slot for the lane filters
+  typedef struct packed {
+    logic [PPC-1:0]                                 lanes;
+    afl_src_rec_t                                   rec;
+    logic                                           nofetch;
+    afl_src_pixel_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0] block;
+    coef_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0]          coef_h;
+    coef_t [PPC-1:0][LONG_TAPS-1:0]                 coef_v;
+    logic                                           wide_lead;
+    logic                                           wide_join;
+    logic                                           long_y;
+    logic [PPC-1:0]                                 keep;
+    logic [PPC-1:0]                                 one_x;
+    logic [PPC-1:0]                                 one_y;
+    logic [PPC-1:0][BLOCK_W-1:0]                    near_row;
+    logic [PPC-1:0][BLOCK_W-1:0]                    near_col;
+    logic                                           fp16;
+    logic                                           conv;
+    logic                                           bypass;
+    logic                                           clamp_unit;
+  } slot_out_t;
+
+  logic next_valid;
+  slot_out_t next;
+
   // Wide pairs: the left half waits for its right half, and the join slot
   // replays the right half with taps 5 to 9
   logic left_2;
@@ -389,7 +414,19 @@ module afl_rsmp_setup
     end
   end
 
+  // Blocks, coefficients and taps of every lane
   always_comb begin
+    next.lanes = last_group_s ? rec_s.plan.part_lanes : '0;
+    next.keep = next_valid && !last_group_s ? rec_s.plan.part_lanes : '0;
+    next.wide_lead = right_2 && !join_q;
+    next.wide_join = join_q;
+    next.long_y = long_y_s;
+    next.rec = rec_s;
+    next.nofetch = nofetch_s;
+    next.fp16 = ctrl_s.fp16;
+    next.conv = ctrl_s.mode == FILTER_CONV2D;
+    next.bypass = ctrl_s.bypass;
+    next.clamp_unit = ctrl_s.clamp_unit;
     for (int lane = 0; lane < PPC; lane++) begin
       coef_half_t horizontal;
       logic [WIDE_COL_W-1:0] first_col;
@@ -401,7 +438,7 @@ module afl_rsmp_setup
         for (int across = 0; across < BLOCK; across++) begin
           col = first_col + WIDE_COL_W'(across);
           row = (FP_ROW_W + 1)'(rec_s.plan.row[lane]) + (FP_ROW_W + 1)'(down);
-          out_block[lane][down][across] = window[row][col];
+          next.block[lane][down][across] = window[row][col];
         end
       end
 
@@ -411,39 +448,67 @@ module afl_rsmp_setup
 
       case (ctrl_s.mode)
         FILTER_LDC: begin
-          out_coef_h[lane] = {BLOCK{ldc_x_2[lane]}};
-          out_coef_v[lane] = coef_row_t'(ldc_y_2[lane]);
+          next.coef_h[lane] = {BLOCK{ldc_x_2[lane]}};
+          next.coef_v[lane] = coef_row_t'(ldc_y_2[lane]);
         end
         FILTER_CONV2D: begin
-          out_coef_h[lane] = conv_rows;
-          out_coef_v[lane] = '0;
+          next.coef_h[lane] = conv_rows;
+          next.coef_v[lane] = '0;
         end
         default: begin
-          out_coef_h[lane] = {BLOCK{horizontal}};
-          out_coef_v[lane] = vertical_s[lane];
+          next.coef_h[lane] = {BLOCK{horizontal}};
+          next.coef_v[lane] = vertical_s[lane];
         end
       endcase
 
-      out_one_x[lane] = ctrl_s.mode == FILTER_POLYPHASE && ctrl_s.length_x == FILTER_1TAP;
-      out_one_y[lane] = ctrl_s.mode == FILTER_POLYPHASE && ctrl_s.length_y == FILTER_1TAP;
-      out_near_col[lane] = near_tap(ctrl_s.mode, rec_s.plan.phase_x[lane]);
-      out_near_row[lane] = near_tap(ctrl_s.mode, rec_s.plan.phase_y[lane]);
+      next.one_x[lane] = ctrl_s.mode == FILTER_POLYPHASE && ctrl_s.length_x == FILTER_1TAP;
+      next.one_y[lane] = ctrl_s.mode == FILTER_POLYPHASE && ctrl_s.length_y == FILTER_1TAP;
+      next.near_col[lane] = near_tap(ctrl_s.mode, rec_s.plan.phase_x[lane]);
+      next.near_row[lane] = near_tap(ctrl_s.mode, rec_s.plan.phase_y[lane]);
     end
   end
 
   // Only the join slot of a pair and the last row group of a lane give results
-  assign out_valid = join_q || (valid_2 && !rec_2.plan.wide);
-  assign out_lanes = last_group_s ? rec_s.plan.part_lanes : '0;
-  assign out_keep = out_valid && !last_group_s ? rec_s.plan.part_lanes : '0;
-  assign out_wide_lead = right_2 && !join_q;
-  assign out_wide_join = join_q;
-  assign out_long_y = long_y_s;
-  assign out_rec = rec_s;
-  assign out_nofetch = nofetch_s;
-  assign out_fp16 = ctrl_s.fp16;
-  assign out_conv = ctrl_s.mode == FILTER_CONV2D;
-  assign out_bypass = ctrl_s.bypass;
-  assign out_clamp_unit = ctrl_s.clamp_unit;
+  assign next_valid   = join_q || (valid_2 && !rec_2.plan.wide);
+
   assign out_conv_cfg = cfg.cfg.filter.conv;
 
+  // Stage 3: registered slot, so that a lead's first block stage can read
+  // its join's taps from a register
+  logic valid_3;
+  slot_out_t slot_3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_3 <= 1'b0;
+    end else if (enable) begin
+      valid_3 <= next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      slot_3 <= next;
+    end
+  end
+
+  assign out_valid = valid_3;
+  assign out_lanes = slot_3.lanes;
+  assign out_rec = slot_3.rec;
+  assign out_nofetch = slot_3.nofetch;
+  assign out_block = slot_3.block;
+  assign out_coef_h = slot_3.coef_h;
+  assign out_coef_v = slot_3.coef_v;
+  assign out_wide_lead = slot_3.wide_lead;
+  assign out_wide_join = slot_3.wide_join;
+  assign out_long_y = slot_3.long_y;
+  assign out_keep = slot_3.keep;
+  assign out_one_x = slot_3.one_x;
+  assign out_one_y = slot_3.one_y;
+  assign out_near_row = slot_3.near_row;
+  assign out_near_col = slot_3.near_col;
+  assign out_fp16 = slot_3.fp16;
+  assign out_conv = slot_3.conv;
+  assign out_bypass = slot_3.bypass;
+  assign out_clamp_unit = slot_3.clamp_unit;
 endmodule
