@@ -531,7 +531,7 @@ module tb_afl_geom;
   end
 
   task automatic run_downscale(input string name, input logic [31:0] step,
-                               input afl_filter_len_e length);
+                               input afl_filter_len_e length, input bit transpose = 1'b0);
     afl_desc_t desc;
     afl_slot_cfg_t s;
     int start_items;
@@ -543,10 +543,14 @@ module tb_afl_geom;
     s.ctrl.geo_mode = GEO_SCALE;
     s.dst_rect = '{left: 16'd0, top: 16'd0, right: 16'd256, bottom: 16'd128};
     s.src_rect = '{left: 32'd0, top: 32'd0, right: 32'd256 * step, bottom: 32'd128 * step};
+    if (transpose) begin
+      s.src_rect = '{left: 32'd0, top: 32'd0, right: 32'd128 * step, bottom: 32'd256 * step};
+    end
     s.step_x = step;
     s.step_y = step;
     s.sclr.length_x = length;
     s.sclr.length_y = length;
+    s.ctrl.transpose = transpose;
     desc.slot[0] = s;
     cfg.cfg = desc;
     start_items = items;
@@ -666,6 +670,7 @@ module tb_afl_geom;
     run_downscale("1to1_10tap", 32'h1_0000, FILTER_10TAP);
     run_downscale("2to1_10tap", 32'h2_0000, FILTER_10TAP);
     run_downscale("4to1_10tap", 32'h4_0000, FILTER_10TAP);
+    run_downscale("1to1_10tap_transposed", 32'h1_0000, FILTER_10TAP, 1'b1);
 
     if (errors != 0) begin
       $fatal(1, "tb_afl_geom: %0d errors", errors);
