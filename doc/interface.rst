@@ -220,8 +220,6 @@ Checks in detail:
   as "Sparse mesh" states.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
   mode are not available.
-* The 10-tap filters are not built in this version: a slot with
-  ``FilterLengthX`` or ``FilterLengthY`` 3 gives FEATURE.
 
 Running, completion and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

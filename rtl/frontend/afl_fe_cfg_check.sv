@@ -284,8 +284,7 @@ module afl_fe_cfg_check
     feature2_q <= 32'(stage_slot_q[0]) >= NUM_SLOTS ||
         (!HAS_MESH && slot1_q.ctrl.geo_mode == GEO_MESH) ||
         (slot1_q.ctrl.fitp_lut_en && slot1_q.fitp.tfsel == 2'd2) ||
-        (slot1_q.ctrl.bitp_lut_en && slot1_q.bitp.tfsel == 2'd2) ||
-        slot1_q.sclr.length_x == FILTER_10TAP || slot1_q.sclr.length_y == FILTER_10TAP;
+        (slot1_q.ctrl.bitp_lut_en && slot1_q.bitp.tfsel == 2'd2);
     step2_q <= slot1_q.ctrl.geo_mode == GEO_SCALE &&
         (slot1_q.step_x == '0 || slot1_q.step_x > STEP_MAX ||
          slot1_q.step_y == '0 || slot1_q.step_y > STEP_MAX);
