@@ -187,18 +187,35 @@ eight columns of it, the topmost of those, and the ones among them whose
 blocks end within its five rows. Those lanes form one request; the quad stays
 until no lane is left, stalling the stages before it. The comparisons
 between every pair of lanes are registered the clock before, so the loop
-itself is a few gates of one-hot logic. A quad with a 10-tap axis cannot be
-cut this way and goes whole, with its window at the smallest tap, because
-its vertical taps will come from the strip buffer. At 1:1 and for upscales a
-quad is always one request, so the scale throughput is unchanged; a warp quad
-is one request for rotations up to 19 degrees at 1:1.
+itself is a few gates of one-hot logic. At 1:1 and for upscales a quad with
+filters of up to five taps is always one request, and a warp quad is one
+request for rotations up to 19 degrees at 1:1.
+
+A 10-tap filter does not fit a footprint, so its taps are read in pieces. A
+10-tap horizontal filter reads a window of 16 columns as two records, the left
+half at the window's column and the right half eight columns on, and lanes
+share the window when their first taps lie within six columns. A 10-tap
+vertical filter sends each request's lanes twice, for rows 0 to 4 of their
+taps (group 0) and rows 5 to 9 (group 1), each in a five-row footprint, so
+only lanes whose first rows are equal share a request. With both, a request
+is four records: group 0 left and right, then group 1 left and right. In the
+large build a 1:1 or 2:1 quad with 10x10 taps is four records, about one
+pixel per clock, and a 4:1 quad is eight, because its lanes' first taps span
+twelve columns. With transpose the lanes run along source Y, so from 1:1 down
+a 10-tap vertical filter sends every lane on its own, and a 1:1 quad with
+10x10 taps is 16 records (a quarter pixel per clock). A quad without live
+lanes (a background pass, or every lane filled or cleared) stays one plain
+record.
 
 The request's clamp box is the source box cut down to the span of the
 request's own taps. The cache replaces columns and rows outside it by the
 nearest inside, which gives clamping at the source edge, and it fetches only
 lines that the taps touch. Without the cut, a 1:1 quad's 8x5 window reached
 four rows below and one line to the right of what it needed, and four layers
-read 1.55 times their pixels.
+read 1.55 times their pixels. Both halves of a wide window and both row groups
+take the box of all their taps. A half or a group that lies wholly outside the
+source box (the right half at the right edge, group 1 on the last rows) then
+still reads the edge column or row, because the cache clamps it to the box.
 
 The record (``afl_src_pkg::afl_src_rec_t``, 192 bits) holds the destination
 quad in compact form and the plan for the resampler:
@@ -210,9 +227,12 @@ field            meaning
 ``part_lanes``   lanes filtered from this request's footprint
 ``part_last``    last request of the quad; the quad leaves the resampler after it
 ``col``, ``row`` first tap column and row of each lane in the footprint
+                 (the column counts across both halves of a wide window)
 ``phase_x/y``    phase of each lane, 0 to 31
 ``transpose``    scale lanes run along the source Y axis
-``strip_*``      strip buffer control (not used yet)
+``wide``         half of the 16-column window of a 10-tap horizontal filter
+``wide_right``   the right half (columns 8 to 15); it follows the left half
+``rgroup``       vertical tap group of a 10-tap vertical filter, 0 or 1
 ================ ===============================================================
 
 Every request of a quad carries the same destination part, except that
