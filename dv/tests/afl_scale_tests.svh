@@ -171,9 +171,9 @@ virtual class afl_resample_test extends afl_vpp_test;
       do sb.image.expected[address] = env.mem.peek(address); while (written.next(address));
   endfunction
 
-  // The 10-tap filters are not built in this version, so a slot that asks for them fails its
-  // check with FEATURE. Set this when they are, and the same jobs check the filtering instead.
-  static bit ten_taps_built = 1'b0;
+  // Clear this for a build without the 10-tap filters: a slot that asks for them then fails its
+  // check with FEATURE, and the same jobs check that refusal instead of the filtering.
+  static bit ten_taps_built = 1'b1;
 
   // Configuration error that a job of these tests must end in, or ERR_NONE
   function bit [7:0] expected_error(afl_job job, output bit [2:0] slot_index);
