@@ -1343,7 +1343,13 @@ of the image (rows 0 to H - 1, words holding columns 0 to W - 1) and words of
 the apron scratch surface. The TNR frame and apron writes go through the write
 DMA's TNR client and the alpha surface through its alpha client, arbitrated
 with the output client by the weights ``WeightOut``, ``WeightTnr`` and
-``WeightAlpha``. TNR writes each byte of the TNR frame and alpha surface
+``WeightAlpha``. The write DMA sends one burst at a time to the AW channel
+and picks it from the clients that have a burst ready, in the order output,
+TNR, alpha. A client keeps the grant for up to weight + 1 bursts in a row
+(1 to 8) while it has bursts ready; then the next ready client after it in
+that order, wrapping around, takes over. A client with no burst ready is
+passed over at once. The weights change the shares of the write channel
+under contention, never a result. TNR writes each byte of the TNR frame and alpha surface
 exactly once; pixels outside the image are never written. The order of
 writes across the output, TNR frame, alpha and apron surfaces is free. The
 surfaces of one job must not overlap one another or any source, and the
