@@ -145,6 +145,28 @@ class afl_tap10_scale_test extends afl_tap10_test;
       job.slots[0].filter_bypass = 1'b1;
       run_job(job);
     end
+
+    // whole quads and parts of quads cleared, over a second layer and inside a sub-frame
+    for (int unsigned round = 0; round < 2; round++) begin
+      afl_job job = output_job($sformatf("10 taps under clear rectangles %0d", round), 72, 40);
+      ratio_layer(job, 0, random_source_format(1'b0), 0, 0, 72, 40, 1.0, 1.0, TAPS_1, TAPS_1);
+      ratio_layer(job, 1, random_source_format(1'b0), 3, 2, 66, 36, round ? 2.0 : 1.0 / 1.5,
+                  round ? 1.0 / 1.5 : 1.0, TAPS_10, round ? TAPS_10 : TAPS_2);
+      job.source_over(1);
+      job.slots[1].k1 = 16'hE000;
+      job.set_clear(0, 8, 4, 24, 20);
+      job.set_clear(1, 29, 0, 31, 40);
+      job.set_clear(2, 40, 17, 72, 18);
+      job.set_clear(3, 0, 0, 72, 2);
+      job.slots[1].clear_mask = 8'h0F;
+      job.slots[0].clear_mask = 8'h02;
+      job.subframe_en = 1'(round);
+      job.subframe_left = 5;
+      job.subframe_right = 69;
+      job.subframe_top = 3;
+      job.subframe_bottom = 37;
+      run_job(job);
+    end
   endtask
 endclass
 
