@@ -24,6 +24,7 @@ package afl_tests_pkg;
   `include "afl_scale_tests.svh"
   `include "afl_warp_tests.svh"
   `include "afl_yuv_smoke_tests.svh"
+  `include "afl_bandwidth_tests.svh"
   `include "afl_tap10_tests.svh"
   `include "afl_yuv_filter_tests.svh"
 `endif
@@ -102,6 +103,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_yuv_smoke_test)
     `AFL_ADD_TEST(afl_perf_yuv_4layer_test)
     `AFL_ADD_TEST(afl_yuv_config_test)
+    `AFL_ADD_TEST(afl_perf_shapes_test)
     `AFL_ADD_TEST(afl_tap10_scale_test)
     `AFL_ADD_TEST(afl_tap10_orient_test)
     `AFL_ADD_TEST(afl_tap10_override_test)
