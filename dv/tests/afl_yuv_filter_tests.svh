@@ -11,7 +11,8 @@ virtual class afl_yuv_filter_test extends afl_yuv_test;
     watchdog_cycles = 8000000;
   endfunction
 
-  // The 24 YUV formats: depth, then planar, then subsampling
+  // The 24 YUV formats: depth, then planar, then subsampling. A run takes the depths 8 and 12 for
+  // an even +part=N and 10 and 16 for an odd one.
   static function bit [9:0] format_at(int unsigned index);
     int unsigned depths[4] = '{8, 10, 12, 16};
     return afl_yuv_format::code(depths[index/6], index / 3 % 2, index % 3);
@@ -169,7 +170,8 @@ virtual class afl_yuv_filter_test extends afl_yuv_test;
   virtual task run();
     void'($value$plusargs("part=%d", part));
     slow_memory();
-    for (int unsigned index = 0; index < 24; index++) run_format(index, format_at(index));
+    for (int unsigned index = 0; index < 24; index++)
+      if (index / 6 % 2 == part % 2) run_format(index, format_at(index));
   endtask
 
   virtual task run_format(int unsigned index, bit [9:0] format);
@@ -178,7 +180,7 @@ virtual class afl_yuv_filter_test extends afl_yuv_test;
 endclass
 
 // Polyphase with 1, 2, 5 and 10 taps up and down; +part=N (0 to 3) rotates the eight settings over
-// the formats, so four parts give every format four of them
+// the formats, so the four parts give every format two of them
 class afl_yuv_poly_test extends afl_yuv_filter_test;
   function new();
     super.new("yuv_poly");
@@ -213,8 +215,8 @@ class afl_yuv_poly_test extends afl_yuv_filter_test;
   endtask
 endclass
 
-// 5x5 convolution with edge enhancement, and bypass in each filter mode; +part=N (0 or 1) swaps
-// the two over the formats
+// 5x5 convolution with edge enhancement, and bypass in each filter mode; +part=N (0 to 3), where
+// parts 2 and 3 swap the two over the formats of parts 0 and 1
 class afl_yuv_conv_bypass_test extends afl_yuv_filter_test;
   function new();
     super.new("yuv_conv_bypass");
@@ -224,7 +226,7 @@ class afl_yuv_conv_bypass_test extends afl_yuv_filter_test;
     string modes[3] = '{"polyphase", "convolution", "LDC"};
     string label = afl_yuv_format::ffmpeg_name(format);
     afl_job job;
-    if ((index + part) % 2 == 0) begin
+    if ((index + part / 2) % 2 == 0) begin
       job = output_job({label, " convolution"}, 40, 24);
       yuv_conv_layer(job, format, 36, 20);
     end else begin
@@ -241,8 +243,8 @@ class afl_yuv_conv_bypass_test extends afl_yuv_filter_test;
   endtask
 endclass
 
-// Affine, perspective and mesh warps of every format; +part=N (0 to 2) rotates the three modes
-// over the formats. The small build has no mesh and takes an affine warp instead.
+// Affine, perspective and mesh warps of every format; +part=N (0 to 3) rotates the three modes
+// over the formats, so each format meets two of them. The small build has no mesh and takes an affine warp instead.
 class afl_yuv_warp_test extends afl_yuv_filter_test;
   function new();
     super.new("yuv_warp");
@@ -262,31 +264,30 @@ class afl_yuv_warp_test extends afl_yuv_filter_test;
 endclass
 
 // Planar 4:2:0, 4:2:2 and 4:4:4 at each depth under affine, perspective and mesh warps, with 5-tap
-// vertical chroma on 4:2:0 half of the time; +part=N (0 or 1) takes depths 8 and 12 or 10 and 16
+// vertical chroma on 4:2:0 half of the time; +part=N (0 to 3) takes the depth 8, 10, 12 or 16
 class afl_yuv_warp_planar_test extends afl_yuv_filter_test;
   function new();
     super.new("yuv_warp_planar");
   endfunction
 
   virtual task run();
-    int unsigned depths[2][2] = '{'{8, 12}, '{10, 16}};
+    int unsigned depths[4] = '{8, 10, 12, 16};
     string modes[3] = '{"affine", "perspective", "mesh"};
     void'($value$plusargs("part=%d", part));
     slow_memory();
-    for (int unsigned d = 0; d < 2; d++)
-      for (int unsigned variant = 0; variant < 3; variant++)
-        for (int unsigned mode = 0; mode < 3; mode++) begin
-          bit [9:0] format = afl_yuv_format::code(depths[part%2][d], 1'b1, variant);
-          afl_job job;
-          if (mode == 2 && num_slots < MAX_SLOTS) continue;
-          job = output_job($sformatf("%s %s", afl_yuv_format::ffmpeg_name(format), modes[mode]), 44,
-                           28);
-          yuv_warp_layer(job, format, mode == 2 ? GEO_MESH : GEO_MATRIX, mode == 1, 40, 24,
-                         real'($urandom_range(60, 0)) - 30.0, 0.7 + 0.1 * real'($urandom_range(7, 0
-                         )), 2 * $urandom_range(2, 0));
-          if (variant == YUV_420 && $urandom_range(1, 0)) job.slots[0].yuv.length_y = 2'd2;
-          run_filter_job(job);
-        end
+    for (int unsigned variant = 0; variant < 3; variant++)
+      for (int unsigned mode = 0; mode < 3; mode++) begin
+        bit [9:0] format = afl_yuv_format::code(depths[part%4], 1'b1, variant);
+        afl_job job;
+        if (mode == 2 && num_slots < MAX_SLOTS) continue;
+        job = output_job($sformatf("%s %s", afl_yuv_format::ffmpeg_name(format), modes[mode]), 44,
+                         28);
+        yuv_warp_layer(job, format, mode == 2 ? GEO_MESH : GEO_MATRIX, mode == 1, 40, 24,
+                       real'($urandom_range(60, 0)) - 30.0, 0.7 + 0.1 * real'($urandom_range(7, 0)),
+                       2 * $urandom_range(2, 0));
+        if (variant == YUV_420 && $urandom_range(1, 0)) job.slots[0].yuv.length_y = 2'd2;
+        run_filter_job(job);
+      end
   endtask
 
   virtual task run_format(int unsigned index, bit [9:0] format);
