@@ -377,22 +377,23 @@ serving some of its lanes (``part_lanes``), and the resampler gathers the
 lanes and emits the quad after the request marked ``part_last``. Lanes that
 no request serves leave as zero. A 10-tap filter takes two requests for each
 set of lanes, a wide pair across or two row groups down, and the lanes leave
-with the second. The whole unit moves as one pipeline of 21 stages that
+with the second. The whole unit moves as one pipeline of 22 stages that
 advances when the output skid buffer has room, so it takes one request per
 clock.
 
-``afl_rsmp_setup`` spends two stages per request. It reads the slot's
+``afl_rsmp_setup`` spends three stages per request. It reads the slot's
 fields, looks up the coefficients of every lane and cuts each lane's block
-out of the footprint. Coefficients come from the default sets (the constant
-table ``afl_rsmp_coef_pkg``, written by ``sw/rsmp_coef.py``), from the
-slot's override table in ``afl_rsmp_coef``, from the LDC table in the
-descriptor or from the convolution kernel, which gives each block row its
-own coefficients. In scale mode all lanes of a quad share the phase of one
-axis (the vertical one, or the horizontal one when transposed), so the
-override store has PPC + 1 copies: one per lane for the lane's own axis and
-one for the shared axis, addressed with the phase of the first served lane.
-Each copy keeps all ten coefficients of a table row in three RAMs, one per
-64-bit table word, so the words can arrive in any order.
+out of the footprint, and its last stage registers the blocks. Coefficients
+come from the default sets (the constant table ``afl_rsmp_coef_pkg``,
+written by ``sw/rsmp_coef.py``), from the slot's override table in
+``afl_rsmp_coef``, from the LDC table in the descriptor or from the
+convolution kernel, which gives each block row its own coefficients. In
+scale mode all lanes of a quad share the phase of one axis (the vertical
+one, or the horizontal one when transposed), so the override store has PPC +
+1 copies: one per lane for the lane's own axis and one for the shared axis,
+addressed with the phase of the first served lane. Each copy keeps all ten
+coefficients of a table row in three RAMs, one per 64-bit table word, so the
+words can arrive in any order.
 
 ``afl_rsmp_block`` is the filter of one component of one lane, so the large
 build has sixteen of them. Its first stage finds the largest exponent and
@@ -414,48 +415,52 @@ it cuts each lane's ten columns out of the 16-column window and sends them
 on as two slots in consecutive clocks: the lead with taps 0 to 4 of every
 row and the join with taps 5 to 9. A left half does no arithmetic, so a pair
 still takes two clocks. In its first stage the lead also reads the join's
-taps, which wait at the block's inputs in that clock, so that both slots
-align each row to the largest exponent of all ten taps. The join's adder
-tree then adds the lead's three first-level sums, which still sit in the
-first-level registers, to its own products. A row of ten taps therefore
+taps, which wait in the setup's output register in that clock, so that both
+slots align each row to the largest exponent of all ten taps. The join's
+adder tree then adds the lead's three first-level sums, which still sit in
+the first-level registers, to its own products. A row of ten taps therefore
 uses the same five multipliers and has the same latency as a row of five,
 and only the join gives a result. Because the clock after a right half
-belongs to its join, the input holds any request other than a left half
-for that clock. In a 10-tap pass the next request is the next left half,
-so the hold costs nothing there, but a request of another slot or a
-background quad right after a pair waits one clock.
+belongs to its join, the input holds any request other than a left half for
+that clock. In a 10-tap pass the next request is the next left half, so the
+hold costs nothing there, but a request of another slot or a background quad
+right after a pair waits one clock.
 
-For a 10-tap vertical filter each lane's rows come in two groups of five.
-On group 0 each block runs the horizontal pass as usual and keeps its five
-row results, and the request gives no lane result. On group 1 the column
-reads the kept results as taps 0 to 4 and its own as taps 5 to 9, finds the
+For a 10-tap vertical filter each lane's rows come in two groups of five. On
+group 0 each block runs the horizontal pass as usual and keeps its five row
+results, and the request gives no lane result. On group 1 the column reads
+the kept results as taps 0 to 4 and its own as taps 5 to 9, finds the
 exponent over all ten and sums them with ten multipliers and a four-level
 adder tree. Shorter filters take the same column with zero coefficients in
-taps 5 to 9, so every mode sees one more stage than before but keeps its
-rate and results. For example, a 10x10 quad at 1:1 comes as two wide pairs,
-left and right of group 0 and then of group 1, and takes four clocks.
+taps 5 to 9. With the setup's output register this makes the pipeline two
+stages longer for every mode, which keeps its rate and results. For example,
+a 10x10 quad at 1:1 comes as two wide pairs, left and right of group 0 and
+then of group 1, and takes four clocks.
 
 The unit testbench (``dv/unit/resampler``) drives random blocks, phases,
 split quads, wide pairs, row groups in either order, override tables and
 FP16 values with large, tiny and special exponents through every mode and
-filter length and compares each quad with its own model of
-the interface specification's "Filters" section, which reads the default
-coefficients from the specification's tables.
+filter length and compares each quad with its own model of the interface
+specification's "Filters" section, which reads the default coefficients from
+the specification's tables.
 
 Block floating point keeps the multipliers at 20 x 10 bits: an FP16 tap
-aligned to its sum's exponent is an 11-bit mantissa with four guard bits
-and a sign, which fits the same signed 20-bit operand as a fixed-point
-code. Sums of ten products still fit 33 bits, and the rounding stage takes up
-to 48 bits so the enhanced convolution value needs no second rounding.
-Every add, multiply, exponent compare and shift has a stage of its own.
+aligned to its sum's exponent is an 11-bit mantissa with four guard bits and
+a sign, which fits the same signed 20-bit operand as a fixed-point code.
+Sums of ten products still fit 33 bits, and the rounding stage takes up to
+48 bits so the enhanced convolution value needs no second rounding. Every
+add, multiply, exponent compare and shift has a stage of its own.
 
 The cost is the price of filtering every lane from its own block: 560
 multipliers of 20 x 10 bits in the large build (25 for the rows and 10 for
 the column per lane and component) and 280 in the small build. The 10-tap
-filters added 80 of them, for the second half of the column, and COSTFLOPS.
-A strip-buffer path, in which the horizontal results of a source row are
-kept and shared by the destination rows below, would need far fewer
-multipliers for downscales. It is not built.
+filters added 80 of them, for the second half of the column, and about
+29,000 flops in the large build (138,860 in all), most of them in the
+setup's kept halves and output register and in the longer column. The
+override store grew from 40 to 60 register-file macros, since each copy
+keeps a third table word. A strip-buffer path, in which the horizontal
+results of a source row are kept and shared by the destination rows below,
+would need far fewer multipliers for downscales. It is not built.
 
 Scale-mode rates follow from the requests per quad. At four pixels per
 clock a quad's blocks span 3 steps plus the taps, so 1:1 and upscales fit
@@ -836,7 +841,7 @@ large chroma windows   21         -60          2,132      0            3,013   n
 large surface cache    42         -394         71,423     26,968       36,955  64 fakeram7_128x64, 18 fakeregfile_128x64
 large read DMA         10         -38          2,005      0            3,366   none
 large unpack and CUPS  6          -311         74,699     0            61,934  none
-large resampler        7          -968         104,478    11,008       109,592 40 fakeregfile_128x64
+large resampler        12         -282         142,833    16,511       138,860 60 fakeregfile_128x64
 large input color (*)  99         396          10,006     0            21,473  none
 large blender          61         -157         35,197     17,612       23,096  64 fakeregfile_128x64
 large TNR              1044       1234         60         0            2       none
@@ -857,7 +862,7 @@ large chroma windows   21         u_in_skid.out_data_q[273] to next_x1_1[11]
 large surface cache    42         u_fill_req.row_offset_3[0] to u_fill_req.req_4[82]
 large read DMA         10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
 large unpack and CUPS  6          u_cups.vertical_q[101] to u_cups.g_row[2].u_row.product_1[1374]
-large resampler        7          g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[1][1][0] to g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[2][0][29]
+large resampler        12         g_lane[2].g_comp[0].u_block.g_row[4].u_dot.product_q[3][0] to g_lane[2].g_comp[0].u_block.g_row[4].u_dot.g_join.first_q[62]
 large input color (*)  99         u_out.in_ready_q to u_out.skid_data_q[271]
 large blender          61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
 large TNR              1044       u_tap_skid.in_ready_q to tap_in_ready
