@@ -171,29 +171,7 @@ virtual class afl_resample_test extends afl_vpp_test;
       do sb.image.expected[address] = env.mem.peek(address); while (written.next(address));
   endfunction
 
-  // Clear this for a build without the 10-tap filters: a slot that asks for them then fails its
-  // check with FEATURE, and the same jobs check that refusal instead of the filtering.
-  static bit ten_taps_built = 1'b1;
-
-  // Configuration error that a job of these tests must end in, or ERR_NONE
-  function bit [7:0] expected_error(afl_job job, output bit [2:0] slot_index);
-    slot_index = 0;
-    foreach (job.slots[s])
-    if (job.slots[s].enable && !ten_taps_built &&
-        (job.slots[s].filter_length_x == TAPS_10 || job.slots[s].filter_length_y == TAPS_10)) begin
-      slot_index = 3'(s);
-      return ERR_FEATURE;
-    end
-    return ERR_NONE;
-  endfunction
-
   task run_job(afl_job job);
-    bit [2:0] slot_index;
-    bit [7:0] code = expected_error(job, slot_index);
-    if (code != ERR_NONE) begin
-      run_config_error(job, code, 1'b1, slot_index);
-      return;
-    end
     prepare(job);
     ring(job);
     finish_job(job);
@@ -312,7 +290,6 @@ class afl_scale_fp16_test extends afl_resample_test;
     int unsigned width = 32;
     int unsigned height = 18;
     int unsigned errors;
-    bit [2:0] slot_index;
     scale_layer(job, 0, FMT_RGBA16F, 2, 1, width, height, longint'($rtoi(
                 real'(width) * ratio * 65536.0)), longint'($rtoi(real'(height) * ratio * 65536.0)),
                 length_x, length_y);
@@ -334,10 +311,6 @@ class afl_scale_fp16_test extends afl_resample_test;
       job.filter.edge_enhance_en = 3'($urandom());
       job.filter.thresh_low = 12'($urandom_range(400, 0));
       job.filter.thresh_high = $urandom_range(1, 0) ? 12'h000 : 12'($urandom_range(4095, 1));
-    end
-    if (expected_error(job, slot_index) != ERR_NONE) begin
-      run_config_error(job, ERR_FEATURE, 1'b1, slot_index);
-      return;
     end
     prepare(job);
     fill_half_plane(job.slots[0], fp16_mode == 2'd0 ? 4 : 20);

@@ -51,13 +51,7 @@ virtual class afl_tap10_test extends afl_resample_test;
 
   // A job that checks WARN instead of requiring it clear
   task run_warn_job(afl_job job, bit fp16_fill, int unsigned family = 0);
-    bit [2:0] slot_index;
     int unsigned errors;
-    bit [7:0] code = expected_error(job, slot_index);
-    if (code != ERR_NONE) begin
-      run_config_error(job, code, 1'b1, slot_index);
-      return;
-    end
     prepare(job);
     if (fp16_fill) fill_finite_plane(job.slots[0], family);
     ring(job);
@@ -383,15 +377,6 @@ class afl_perf_tap10_test extends afl_tap10_test;
     env.mem.wready_stall_pct  = 10;
     foreach (ratios[r]) begin
       afl_job job = frame($sformatf("10 taps %0d:1", ratios[r]), widths[r], heights[r], ratios[r]);
-      bit [2:0] slot_index;
-      bit [7:0] code = expected_error(job, slot_index);
-      if (code != ERR_NONE) begin
-        afl_log::error(
-            name, $sformatf(
-            "%s: not measured, the job must fail its check with code 0x%02h", job.name, code));
-        run_config_error(job, code, 1'b1, slot_index);
-        continue;
-      end
       prepare(job);
       timed_job(job, "tap10", cycles);
       env.perf.report($sformatf("tap10_%0dto1_pixels_per_clock", ratios[r]),

@@ -147,23 +147,7 @@ virtual class afl_yuv_filter_test extends afl_yuv_test;
     job.filter.thresh_high = $urandom_range(3, 0) == 0 ? 12'h000 : 12'($urandom_range(4095, 1));
   endfunction
 
-  // FEATURE for a 10-tap slot while the 10-tap filters are not built, and for the mesh in the
-  // small build
-  function bit [7:0] expected_error(afl_job job);
-    afl_slot_cfg slot = job.slots[0];
-    if (!afl_resample_test::ten_taps_built &&
-        (slot.filter_length_x == TAPS_10 || slot.filter_length_y == TAPS_10))
-      return ERR_FEATURE;
-    if (num_slots < MAX_SLOTS && slot.geo_mode == GEO_MESH) return ERR_FEATURE;
-    return ERR_NONE;
-  endfunction
-
   task run_filter_job(afl_job job);
-    bit [7:0] code = expected_error(job);
-    if (code != ERR_NONE) begin
-      run_config_error(job, code, 1'b1, 3'd0);
-      return;
-    end
     run_yuv_job(job);
   endtask
 
