@@ -39,9 +39,11 @@ virtual class afl_tap10_test extends afl_resample_test;
     expected[REG_WARN_OCSC0_LSB+:3] = color.warn_ocsc0;
     expected[REG_WARN_OUTPUT_LSB+:3] = color.warn_output;
     env.apb.read(REG_WARN, warn, slverr);
-    afl_log::check(warn[17:0] == expected[17:0], name, $sformatf(
-                   "%s: WARN 0x%05h, the model expects 0x%05h", job.name, warn[17:0], expected[17:0]
-                   ));
+    if (warn[17:0] != expected[17:0])
+      afl_log::error(
+          name, $sformatf(
+          "%s: WARN 0x%05h, the model expects 0x%05h", job.name, warn[17:0], expected[17:0]));
+    else afl_log::info(name, $sformatf("%s: WARN 0x%05h as expected", job.name, warn[17:0]));
     env.apb.read(REG_IRQ_RAW, raw, slverr);
     afl_log::check(
         raw[REG_IRQ_RAW_WARN_LSB] == (expected[17:0] != 0), name, $sformatf(
