@@ -136,6 +136,8 @@ OUT = ("out", 0x040, 0x100, [
 ] + rect16(0x08, "TargetRect", "target", "U14") + [
     (0x10, [("OutImgWidth", 0, 16, "img_width", "width minus 1"),
             ("OutImgHeight", 16, 16, "img_height", "height minus 1")]),
+    (0x14, [("OutLumaSfcWPad", 0, 16, "luma_wpad", "minus 1, YUV only"),
+            ("OutLumaSfcHPad", 16, 16, "luma_hpad", "minus 1, YUV only")]),
     (0x18, [("AlphaFillMode", 0, 3, "alpha.fill_mode", "afl_alpha_fill_e"),
             ("AlphaFillSlot", 3, 4, "alpha.fill_slot", "")]),
     (0x1C, [("BackgroundA", 0, 16, "background.a", "U0.16"), ("BackgroundR", 16, 16, "background.r", "FP16")]),
@@ -161,6 +163,8 @@ OUT = ("out", 0x040, 0x100, [
     (0xC8, [("OutPlane0Pitch", 0, 32, "plane_pitch[0]", "bytes, multiple of 32")]),
     (0xCC, [("OutPlane1Pitch", 0, 32, "plane_pitch[1]", "")]),
     (0xD0, [("OutPlane2Pitch", 0, 32, "plane_pitch[2]", "")]),
+    (0xD4, [("OutChromaSfcWPad", 0, 16, "chroma_wpad", "minus 1, YUV only"),
+            ("OutChromaSfcHPad", 16, 16, "chroma_hpad", "minus 1, YUV only")]),
     (0xD8, "OetfCurveAddr", 8, "oetf_curve_addr", "OETF curve, 513 entries", "u"),
     (0xE0, "FitpCurveAddr", 8, "fitp_curve_addr", "PQ curve of the job, 513 entries", "u"),
     (0xE8, "BitpCurveAddr", 8, "bitp_curve_addr", "inverse PQ curve of the job, 513 entries", "u"),

@@ -225,6 +225,12 @@ package afl_regmap_pkg;
   localparam int unsigned D_OUT_OUTIMGHEIGHT = 'h050;
   localparam int unsigned D_OUT_OUTIMGHEIGHT_LSB = 16;
   localparam int unsigned D_OUT_OUTIMGHEIGHT_WIDTH = 16;
+  localparam int unsigned D_OUT_OUTLUMASFCWPAD = 'h054;
+  localparam int unsigned D_OUT_OUTLUMASFCWPAD_LSB = 0;
+  localparam int unsigned D_OUT_OUTLUMASFCWPAD_WIDTH = 16;
+  localparam int unsigned D_OUT_OUTLUMASFCHPAD = 'h054;
+  localparam int unsigned D_OUT_OUTLUMASFCHPAD_LSB = 16;
+  localparam int unsigned D_OUT_OUTLUMASFCHPAD_WIDTH = 16;
   localparam int unsigned D_OUT_ALPHAFILLMODE = 'h058;
   localparam int unsigned D_OUT_ALPHAFILLMODE_LSB = 0;
   localparam int unsigned D_OUT_ALPHAFILLMODE_WIDTH = 3;
@@ -323,6 +329,12 @@ package afl_regmap_pkg;
   localparam int unsigned D_OUT_OUTPLANE2PITCH = 'h110;
   localparam int unsigned D_OUT_OUTPLANE2PITCH_LSB = 0;
   localparam int unsigned D_OUT_OUTPLANE2PITCH_WIDTH = 32;
+  localparam int unsigned D_OUT_OUTCHROMASFCWPAD = 'h114;
+  localparam int unsigned D_OUT_OUTCHROMASFCWPAD_LSB = 0;
+  localparam int unsigned D_OUT_OUTCHROMASFCWPAD_WIDTH = 16;
+  localparam int unsigned D_OUT_OUTCHROMASFCHPAD = 'h114;
+  localparam int unsigned D_OUT_OUTCHROMASFCHPAD_LSB = 16;
+  localparam int unsigned D_OUT_OUTCHROMASFCHPAD_WIDTH = 16;
   localparam int unsigned D_OUT_OETFCURVEADDR = 'h118;  // 8 bytes
   localparam int unsigned D_OUT_FITPCURVEADDR = 'h120;  // 8 bytes
   localparam int unsigned D_OUT_BITPCURVEADDR = 'h128;  // 8 bytes
