@@ -191,8 +191,9 @@ Checks in detail:
   image (right and bottom at most width and height).
 * Images fit their padded surfaces, and a plane's pitch holds a padded row.
 * Subsampled formats: for a 4:2:0 slot the integer parts of the source corners
-  and the destination corners are even in x and y; for 4:2:2 in x. The same
-  holds for the target and sub-frame when the output is subsampled.
+  and the destination corners are even in x and y; for 4:2:2 in x. For a
+  subsampled output the target and sub-frame edges are even in memory
+  coordinates, as "Output formats" states.
 * Formats outside the supported list give FORMAT; other reserved codes
   (geometry mode 0, filter mode 3, FP16 mode 3, bit pad 3, alpha fill 3, 6
   and 7, blend factor codes beyond the menus, output hub codes 1 and 4 to 7)
@@ -296,8 +297,7 @@ bits 39:0 are used.
 
 Fields of the reference structures that are not here: block-linear kinds and
 heights, system-cache hints, CRC and Sobel outputs (not part of this block),
-the output's padded sizes (the output plane pitches take their place), the
-write cache's channel enables (the write arbiter weights take their place),
+the write cache's channel enables (the write arbiter weights take their place),
 and the filter override bits and curve indices (coefficient tables and curves
 always come from memory, through the table pointers).
 
@@ -1079,6 +1079,78 @@ code = round(c (2^n - 1) / 65535) with the same modes; this quotient is never
 a tie for n = 2, 8 or 10, so modes 1 and 2 agree there. Alpha is always FP16
 at the formatter. FP16 outputs store the FP16 values after
 ``OutGFp16HandleMode``.
+
+Output formats
+~~~~~~~~~~~~~~
+
+``OutPixelFormat`` takes the RGB formats 31 to 34, 40 and 121 and every YUV
+code of "Pixel formats", with the memory layouts given there. Any other code
+gives FORMAT. A YUV output writes G as Y, B as U (Cb) and R as V (Cr), the
+mapping unpack uses, so the RGB to YUV matrix belongs to the output color
+stages (usually OCSC1). Alpha is not written, and the bits of a 16-bit sample
+that do not hold the value are written as zero.
+
+The output image is W x H pixels in memory, W = ``OutImgWidth`` + 1 and
+H = ``OutImgHeight`` + 1. The composition pixel (x, y) is written at memory
+column and row (mx, my): ``OutTranspose`` swaps x and y, then ``OutFlipX``
+replaces mx by W - 1 - mx and ``OutFlipY`` replaces my by H - 1 - my. Chroma
+pairs, siting and the corner rule below are all in memory coordinates. The
+sample (or chroma pair) in column c and row r of plane p starts at byte
+``OutPlane<p>Addr + r OutPlane<p>Pitch + c b``, with b as for sources, and
+the chroma planes hold W x H, ceil(W / 2) x H or ceil(W / 2) x ceil(H / 2)
+samples for 4:4:4, 4:2:2 and 4:2:0.
+
+Every component is first quantized to the format's depth n (8, 10, 12 or 16)
+at its own pixel, as "Alpha fill and output" describes. Chroma is then
+downsampled on each subsampled axis (x for 4:2:2 and 4:2:0, y for 4:2:0).
+Chroma sample k of an axis comes from the quantized samples 2k and 2k + 1 of
+that axis, and the siting of the axis (``OutChromaLocHoriz`` for x,
+``OutChromaLocVert`` for y) picks the result:
+
+====== ===========================================
+siting chroma sample k
+====== ===========================================
+0      sample 2k
+1      mean of samples 2k and 2k + 1
+2      sample 2k + 1
+3      RESERVED_ENUM on a subsampled axis
+====== ===========================================
+
+Means are taken on the n-bit codes and round half up: (a + b + 1) >> 1 when
+one axis takes the mean, (a + b + c + d + 2) >> 2 when both do. For example,
+a 4:2:0 output with siting 1 on x and 2 on y gives chroma (k, j) =
+(U(2k, 2j + 1) + U(2k + 1, 2j + 1) + 1) >> 1. The siting of an axis that is
+not subsampled is ignored.
+
+Each plane is written with byte strobes, and only inside the target and the
+sub-frame: plane 0 at the pixels inside, the chroma planes at the chroma
+samples whose luma pairs are inside. No other byte is written, at any width,
+start column or pitch. For instance a 4:2:2 output whose target covers
+memory columns 6 to 13 of a row writes luma bytes 6 to 13 and chroma samples
+3 to 6 of that row.
+
+A chroma pair never straddles the edge of the target, the sub-frame or a
+tile. The check (ODD_CORNER) therefore requires, on every subsampled memory
+axis, that both edges of the target, and of the sub-frame when
+``SubFrameEn`` is set, fall on even memory positions. An edge e that is
+flipped on its way to memory lies at N - e, N being W for the x axis and H
+for y, so there e must have the parity of N; an edge that is not flipped
+must be even. The memory x axis takes the target's left and right edges, or
+its top and bottom with ``OutTranspose`` (and the memory y axis the other
+two). For example, a 4:2:2 output with ``OutFlipX`` and W = 101 needs odd
+left and right edges: the target from 1 to 101 covers memory columns 0 to
+99.
+
+A YUV output uses the padded sizes ``OutLumaSfcWPad`` and ``OutLumaSfcHPad``
+for plane 0 and ``OutChromaSfcWPad`` and ``OutChromaSfcHPad`` for planes 1
+and 2, in samples minus one. The image must fit them (IMAGE_SIZE):
+W - 1 and H - 1 at most the luma padding, and the chroma size minus one
+(W - 1 or floor((W - 1) / 2), H - 1 or floor((H - 1) / 2)) at most the
+chroma padding. Every plane the format uses needs an address and a pitch that
+are multiples of 32 bytes and a pitch that holds a padded row, (padding + 1) b
+bytes (ALIGNMENT). The RGB and FP16 formats do not use the padded sizes; their
+pitch must hold W pixels. DESTINATION alpha fill with a YUV output gives
+ALPHA_FILL.
 
 Output color
 ~~~~~~~~~~~~
