@@ -60,6 +60,8 @@ module afl_fe_cfg_check
   logic [PLANES-1:0][32:0] out_row_bytes_q;
   logic target_outside_q;
   logic job_odd_q;
+  logic out_siting_q;
+  logic out_size_q;
   logic [7:0] clear_bad_q;
   err_vec_t job_err_q;
   logic job_fail_q;
@@ -111,23 +113,54 @@ module afl_fe_cfg_check
     end
   end
 
+  // Output corners in memory coordinates. A flipped edge e lands on N - e, so
+  // it needs the parity of the image size N along that memory axis.
+  logic [3:0] memory_x_edges;
+  logic [3:0] memory_y_edges;
+  logic memory_x_parity;
+  logic memory_y_parity;
+  logic memory_x_odd;
+  logic memory_y_odd;
+
+  always_comb begin
+    if (desc.out.ctrl.transpose) begin
+      memory_x_edges = {target.top[0], target.bottom[0], subframe.top[0], subframe.bottom[0]};
+      memory_y_edges = {target.left[0], target.right[0], subframe.left[0], subframe.right[0]};
+    end else begin
+      memory_x_edges = {target.left[0], target.right[0], subframe.left[0], subframe.right[0]};
+      memory_y_edges = {target.top[0], target.bottom[0], subframe.top[0], subframe.bottom[0]};
+    end
+    memory_x_parity = desc.out.ctrl.flip_x && !desc.out.img_width[0];
+    memory_y_parity = desc.out.ctrl.flip_y && !desc.out.img_height[0];
+    memory_x_odd = memory_x_edges[3] != memory_x_parity || memory_x_edges[2] != memory_x_parity ||
+        (desc.out.ctrl.subframe_en && (memory_x_edges[1] != memory_x_parity ||
+                                       memory_x_edges[0] != memory_x_parity));
+    memory_y_odd = memory_y_edges[3] != memory_y_parity || memory_y_edges[2] != memory_y_parity ||
+        (desc.out.ctrl.subframe_en && (memory_y_edges[1] != memory_y_parity ||
+                                       memory_y_edges[0] != memory_y_parity));
+  end
+
   // Limits
   always_ff @(posedge clk) begin
+    // YUV outputs use their padded sizes, the others their image width
     for (int unsigned p = 0; p < PLANES; p++) begin
       logic [COORD_W-1:0] width;
       width = desc.out.img_width;
-      if (p > 0 && out_fmt_q.sub_x) begin
-        width = width >> 1;
+      if (out_fmt_q.planes > 2'd1) begin
+        width = p == 0 ? desc.out.luma_wpad : desc.out.chroma_wpad;
       end
       out_row_bytes_q[p] <= 33'((COORD_W + 1)'(width) + 1'b1) <<
           (p == 0 ? out_fmt_q.luma_bytes_log2 : out_fmt_q.chroma_bytes_log2);
     end
+    out_size_q <= out_fmt_q.planes > 2'd1 && (desc.out.img_width > desc.out.luma_wpad ||
+        desc.out.img_height > desc.out.luma_hpad ||
+        desc.out.img_width >> out_fmt_q.sub_x > desc.out.chroma_wpad ||
+        desc.out.img_height >> out_fmt_q.sub_y > desc.out.chroma_hpad);
+    out_siting_q <= (out_fmt_q.sub_x && desc.out.fmt.chroma_loc_h == 2'd3) ||
+        (out_fmt_q.sub_y && desc.out.fmt.chroma_loc_v == 2'd3);
     target_outside_q <= (COORD_W + 1)'(target.right) > out_w1_q ||
         (COORD_W + 1)'(target.bottom) > out_h1_q;
-    job_odd_q <= (out_fmt_q.sub_x && (target.left[0] || target.right[0] ||
-                  (desc.out.ctrl.subframe_en && (subframe.left[0] || subframe.right[0])))) ||
-        (out_fmt_q.sub_y && (target.top[0] || target.bottom[0] ||
-                  (desc.out.ctrl.subframe_en && (subframe.top[0] || subframe.bottom[0]))));
+    job_odd_q <= (out_fmt_q.sub_x && memory_x_odd) || (out_fmt_q.sub_y && memory_y_odd);
     clear_bad_q <= clear_order_q & clear_used;
   end
 
@@ -148,10 +181,11 @@ module afl_fe_cfg_check
   always_ff @(posedge clk) begin
     err_vec_t err;
     err = '0;
-    err[bit_of(ERR_RESERVED_ENUM)] = job_enum_q;
+    err[bit_of(ERR_RESERVED_ENUM)] = job_enum_q || out_siting_q;
     err[bit_of(ERR_FORMAT)] = !out_fmt_q.valid || (tnr_on_q && !tnr_fmt_ok_q);
     err[bit_of(ERR_TARGET_RECT)] = target_order_q || target_outside_q;
     err[bit_of(ERR_SUBFRAME_RECT)] = sub_order_q || sub_outside_q;
+    err[bit_of(ERR_IMAGE_SIZE)] = out_size_q;
     err[bit_of(ERR_ODD_CORNER)] = job_odd_q;
     err[bit_of(ERR_FEATURE)] = tnr_feature_q;
     err[bit_of(ERR_ALPHA_FILL)] = desc.out.alpha.fill_mode == ALPHA_FILL_DESTINATION &&
