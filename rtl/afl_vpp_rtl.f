@@ -102,6 +102,7 @@ rtl/blender/afl_blender_acc.sv
 rtl/blender/afl_blender_drain.sv
 rtl/blender/afl_blender_lane.sv
 rtl/out_color/afl_out_addr.sv
+rtl/out_color/afl_out_chroma.sv
 rtl/out_color/afl_out_clamp.sv
 rtl/out_color/afl_out_color.sv
 rtl/out_color/afl_out_delay.sv

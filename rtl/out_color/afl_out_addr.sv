@@ -2,7 +2,9 @@
 // Transpose swaps the composition axes first, then the flips mirror within
 // the output image. When the lanes run along an output row they form one run
 // starting at the lowest address; otherwise each lane lands on its own row.
-// The row offset oy x pitch is built from two 16x16 products.
+// The row offset oy x pitch is built from two 16x16 products. The chroma
+// planes of a YUV output get the start of their run as well, at the chroma
+// column of the quad's first pair and the chroma row.
 module afl_out_addr
   import afl_pkg::*;
   import afl_out_pkg::*;
@@ -13,18 +15,22 @@ module afl_out_addr
     input  logic                                transpose,
     input  logic                                flip_x,
     input  logic                                flip_y,
-    input  afl_coord_t                          last_x,     // width minus 1
-    input  afl_coord_t                          last_y,     // height minus 1
-    input  logic       [ADDR_W-1:0]             base,
-    input  logic       [      31:0]             pitch,
-    input  logic                                wide,       // 8 bytes per pixel
+    input  afl_coord_t                          last_x,             // width minus 1
+    input  afl_coord_t                          last_y,             // height minus 1
+    input  logic                                sub_x,
+    input  logic                                sub_y,
+    input  logic       [       1:0]             luma_bytes_log2,
+    input  logic       [       1:0]             chroma_bytes_log2,
+    input  logic       [PLANES-1:0][ADDR_W-1:0] base,
+    input  logic       [PLANES-1:0][      31:0] pitch,
     // Quad
     input  afl_coord_t                          x,
     input  afl_coord_t                          y,
     input  logic                                column,
     output logic       [   PPC-1:0][ADDR_W-1:0] addr,
-    output logic                                run,        // lanes along one output row
-    output logic                                reverse     // lane addresses fall
+    output logic       [PLANES-1:1][ADDR_W-1:0] chroma_addr,
+    output logic                                run,                // lanes along one output row
+    output logic                                reverse             // lane addresses fall
 );
 
   localparam int unsigned XW = COORD_W + 1;
@@ -34,7 +40,7 @@ module afl_out_addr
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < PPC; k++) begin
-      lane_step_q[k] <= ADDR_W'(pitch) * ADDR_W'(k);
+      lane_step_q[k] <= ADDR_W'(pitch[0]) * ADDR_W'(k);
     end
   end
 
@@ -73,38 +79,56 @@ module afl_out_addr
   end
 
   // Stage 2: row products and column bytes
-  logic [31:0] row_low_q;
-  logic [31:0] row_high_q;
-  logic [ADDR_W-1:0] column_bytes;
-  logic [ADDR_W-1:0] column_base_q;
+  logic [PLANES-1:0][31:0] row_low_q;
+  logic [PLANES-1:0][31:0] row_high_q;
+  logic [PLANES-1:0][ADDR_W-1:0] column_bytes;
+  logic [PLANES-1:0][ADDR_W-1:0] column_base_q;
+  logic signed [XW-1:0] chroma_x;
+  afl_coord_t chroma_y;
   logic run_q2;
   logic reverse_q2;
 
-  assign column_bytes = wide ? ADDR_W'(first_x_q) << 3 : ADDR_W'(first_x_q) << 2;
+  assign chroma_x = sub_x ? (first_x_q + $signed(XW'(flip_x))) >>> 1 : first_x_q;
+  assign chroma_y = sub_y ? out_y_q >> 1 : out_y_q;
+
+  always_comb begin
+    column_bytes[0] = ADDR_W'(first_x_q) << luma_bytes_log2;
+    for (int p = 1; p < PLANES; p++) begin
+      column_bytes[p] = ADDR_W'(chroma_x) << chroma_bytes_log2;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (en) begin
-      row_low_q <= out_y_q * pitch[15:0];
-      row_high_q <= out_y_q * pitch[31:16];
-      column_base_q <= base + column_bytes;
+      for (int p = 0; p < PLANES; p++) begin
+        afl_coord_t row;
+        row = p == 0 ? out_y_q : chroma_y;
+        row_low_q[p] <= row * pitch[p][15:0];
+        row_high_q[p] <= row * pitch[p][31:16];
+        column_base_q[p] <= base[p] + column_bytes[p];
+      end
       run_q2 <= run_q1;
       reverse_q2 <= reverse_q1;
     end
   end
 
   // Stage 3: row offset and lane columns
-  logic [ADDR_W-1:0] row_q;
+  logic [PLANES-1:0][ADDR_W-1:0] row_q;
   logic [PPC-1:0][ADDR_W-1:0] lane_base_q;
+  logic [PLANES-1:1][ADDR_W-1:0] chroma_base_q;
   logic run_q3;
   logic reverse_q3;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      row_q <= ADDR_W'(row_low_q) + (ADDR_W'(row_high_q) << 16);
-      for (int k = 0; k < PPC; k++) begin
-        lane_base_q[k] <= !run_q2 && reverse_q2 ? column_base_q - lane_step_q[k]
-                        : !run_q2 ? column_base_q + lane_step_q[k] : column_base_q;
+      for (int p = 0; p < PLANES; p++) begin
+        row_q[p] <= ADDR_W'(row_low_q[p]) + (ADDR_W'(row_high_q[p]) << 16);
       end
+      for (int k = 0; k < PPC; k++) begin
+        lane_base_q[k] <= !run_q2 && reverse_q2 ? column_base_q[0] - lane_step_q[k]
+                        : !run_q2 ? column_base_q[0] + lane_step_q[k] : column_base_q[0];
+      end
+      chroma_base_q <= column_base_q[PLANES-1:1];
       run_q3 <= run_q2;
       reverse_q3 <= reverse_q2;
     end
@@ -112,13 +136,17 @@ module afl_out_addr
 
   // Stage 4: lane addresses
   logic [PPC-1:0][ADDR_W-1:0] addr_q;
+  logic [PLANES-1:1][ADDR_W-1:0] chroma_addr_q;
   logic run_q4;
   logic reverse_q4;
 
   always_ff @(posedge clk) begin
     if (en) begin
       for (int k = 0; k < PPC; k++) begin
-        addr_q[k] <= row_q + lane_base_q[k];
+        addr_q[k] <= row_q[0] + lane_base_q[k];
+      end
+      for (int p = 1; p < PLANES; p++) begin
+        chroma_addr_q[p] <= row_q[p] + chroma_base_q[p];
       end
       run_q4 <= run_q3;
       reverse_q4 <= reverse_q3;
@@ -126,6 +154,7 @@ module afl_out_addr
   end
 
   assign addr = addr_q;
+  assign chroma_addr = chroma_addr_q;
   assign run = run_q4;
   assign reverse = reverse_q4;
 

@@ -1,10 +1,11 @@
 // Output color and formatter. Drained quads pass OCSC0, the OETF lane and
 // OCSC1 (each enabled or bypassed with the same latency), then the output
 // hub picks the stage that feeds the formatter and the one that feeds TNR.
-// The formatter keeps alpha bytes for DESTINATION fill, converts to the output codes, packs
-// the pixels and sends them to the write DMA as word segments at the
-// addresses given by the output flips and transpose. All stages move on one
-// enable, held only by the segment emitter and the TNR tap.
+// The formatter keeps alpha bytes for DESTINATION fill, converts to the output codes,
+// downsamples the chroma of YUV outputs, packs each plane and sends them to
+// the write DMA as word segments at the addresses given by the output flips
+// and transpose. All stages move on one enable, held only by the segment
+// emitter and the TNR tap.
 module afl_out_color
   import afl_pkg::*;
   import afl_out_pkg::*;
@@ -21,6 +22,7 @@ module afl_out_color
 
   localparam int unsigned HubStage = COLOR_LATENCY;
   localparam int unsigned QuantStage = HubStage + 1;
+  localparam int unsigned ChromaStage = HubStage + QUANT_LATENCY;
   localparam int unsigned LastStage = PIPE_LATENCY - 1;
 
   // Stream ends, also seen by the bound checker
@@ -58,11 +60,22 @@ module afl_out_color
   logic tap_on;
   logic keep_alpha;
   logic wide;
+  afl_out_fmt_t fmt_q;
+  logic pair_x_phase_q;
+  logic pair_y_phase_q;
 
   assign out_cfg = cfg.cfg.out;
   assign tap_on = HAS_TNR && cfg.cfg.tnr.ctrl.enable;
   assign keep_alpha = out_cfg.alpha.fill_mode == ALPHA_FILL_DESTINATION;
   assign wide = is_wide_format(out_cfg.fmt.pixel_format);
+
+  // A flipped memory axis of odd length starts its chroma pairs on odd
+  // composition coordinates.
+  always_ff @(posedge clk) begin
+    fmt_q <= out_format(out_cfg.fmt.pixel_format);
+    pair_x_phase_q <= out_cfg.ctrl.flip_x && !out_cfg.img_width[0];
+    pair_y_phase_q <= out_cfg.ctrl.flip_y && !out_cfg.img_height[0];
+  end
 
   // Input
   logic in_valid;
@@ -257,7 +270,7 @@ module afl_out_color
   logic [PPC-1:0][3:0][CODE_W-1:0] code;
   logic [PPC-1:0][3:0][FP16_W-1:0] fp16;
 
-  assign color_depth = out_cfg.fmt.pixel_format == FMT_A2R10G10B10 ? DEPTH_10 : DEPTH_8;
+  assign color_depth = fmt_q.depth;
   assign alpha_depth = out_cfg.fmt.pixel_format == FMT_A2R10G10B10 ? DEPTH_2 : DEPTH_8;
 
   for (genvar k = 0; k < PPC; k++) begin : g_lane
@@ -277,11 +290,22 @@ module afl_out_color
     end
   end
 
-  // Lanes beside the quantizer
+  // Lanes and memory position beside the quantizer
   logic [PPC-1:0] lanes_q1;
   logic [PPC-1:0] lanes_q2;
   logic [PPC-1:0] lanes_q3;
   logic [QUANT_LATENCY-1:0] tile_end_q;
+  // Only the parities and the quad's place in the row are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  afl_coord_t along;
+  afl_coord_t across;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ROW_QUAD_W+1:0] place;
+  logic [ROW_QUAD_W+1:0] place_q;
+
+  assign along  = out_cfg.ctrl.transpose ? hub_q.pos.y : hub_q.pos.x;
+  assign across = out_cfg.ctrl.transpose ? hub_q.pos.x : hub_q.pos.y;
+  assign place  = {along[0], across[0], along[PPC_W+:ROW_QUAD_W]};
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -291,6 +315,16 @@ module afl_out_color
       tile_end_q <= {tile_end_q[QUANT_LATENCY-2:0], hub_q.pos.tile_end};
     end
   end
+
+  afl_out_delay #(
+      .WIDTH ($bits(place)),
+      .STAGES(QUANT_LATENCY)
+  ) u_place_align (
+      .clk     (clk),
+      .en      (en),
+      .in_data (place),
+      .out_data(place_q)
+  );
 
   // Output warnings of written components, FP16 output only
   afl_fp16_warn_t warn_seen;
@@ -318,47 +352,111 @@ module afl_out_color
   assign status.warn_output = warn_q;
   assign status.warn_ocsc0  = ocsc0_warn;
 
-  // Addresses
+  // Chroma downsampling
+  logic [PPC-1:0][3:0][CODE_W-1:0] chroma_code;
+  logic [PPC-1:0][3:0][FP16_W-1:0] chroma_fp16;
+  logic [PPC-1:0] chroma_lanes;
+  logic chroma_tile_end;
+  afl_out_chroma_t [PPC-1:0] chroma;
+  logic [PPC-1:0] chroma_valid;
+
+  afl_out_chroma u_chroma (
+      .clk          (clk),
+      .en           (en),
+      .sub_x        (fmt_q.sub_x),
+      .sub_y        (fmt_q.sub_y),
+      .siting_x     (out_cfg.fmt.chroma_loc_h),
+      .siting_y     (out_cfg.fmt.chroma_loc_v),
+      .flip_x       (out_cfg.ctrl.flip_x),
+      .flip_y       (out_cfg.ctrl.flip_y),
+      .pair_x_phase (pair_x_phase_q),
+      .pair_y_phase (pair_y_phase_q),
+      .in_valid     (valid_q[ChromaStage]),
+      .in_code      (code),
+      .in_fp16      (fp16),
+      .in_lanes     (lanes_q3),
+      .in_tile_end  (tile_end_q[QUANT_LATENCY-1]),
+      .in_along_odd (place_q[ROW_QUAD_W+1]),
+      .in_across_odd(place_q[ROW_QUAD_W]),
+      .in_row_quad  (place_q[ROW_QUAD_W-1:0]),
+      .out_code     (chroma_code),
+      .out_fp16     (chroma_fp16),
+      .out_lanes    (chroma_lanes),
+      .out_tile_end (chroma_tile_end),
+      .chroma       (chroma),
+      .chroma_valid (chroma_valid)
+  );
+
+  // Addresses, started as the quad leaves the chroma stages
+  afl_coord_t addr_x;
+  afl_coord_t addr_y;
+  logic addr_column;
   logic [PPC-1:0][ADDR_W-1:0] lane_addr;
+  logic [PLANES-1:1][ADDR_W-1:0] chroma_addr;
+  logic [PLANES-1:0][ADDR_W-1:0] plane_base;
   logic run;
   logic reverse;
 
+  afl_out_delay #(
+      .WIDTH (2 * COORD_W + 1),
+      .STAGES(CHROMA_LATENCY)
+  ) u_addr_align (
+      .clk     (clk),
+      .en      (en),
+      .in_data ({hub_q.pos.x, hub_q.pos.y, hub_q.pos.column}),
+      .out_data({addr_x, addr_y, addr_column})
+  );
+
+  always_comb begin
+    for (int p = 0; p < PLANES; p++) begin
+      plane_base[p] = out_cfg.plane_addr[p][ADDR_W-1:0];
+    end
+  end
+
   afl_out_addr u_addr (
-      .clk      (clk),
-      .en       (en),
-      .transpose(out_cfg.ctrl.transpose),
-      .flip_x   (out_cfg.ctrl.flip_x),
-      .flip_y   (out_cfg.ctrl.flip_y),
-      .last_x   (out_cfg.img_width),
-      .last_y   (out_cfg.img_height),
-      .base     (out_cfg.plane_addr[0][ADDR_W-1:0]),
-      .pitch    (out_cfg.plane_pitch[0]),
-      .wide     (wide),
-      .x        (hub_q.pos.x),
-      .y        (hub_q.pos.y),
-      .column   (hub_q.pos.column),
-      .addr     (lane_addr),
-      .run      (run),
-      .reverse  (reverse)
+      .clk              (clk),
+      .en               (en),
+      .transpose        (out_cfg.ctrl.transpose),
+      .flip_x           (out_cfg.ctrl.flip_x),
+      .flip_y           (out_cfg.ctrl.flip_y),
+      .last_x           (out_cfg.img_width),
+      .last_y           (out_cfg.img_height),
+      .sub_x            (fmt_q.sub_x),
+      .sub_y            (fmt_q.sub_y),
+      .luma_bytes_log2  (fmt_q.luma_bytes_log2),
+      .chroma_bytes_log2(fmt_q.chroma_bytes_log2),
+      .base             (plane_base),
+      .pitch            (out_cfg.plane_pitch),
+      .x                (addr_x),
+      .y                (addr_y),
+      .column           (addr_column),
+      .addr             (lane_addr),
+      .chroma_addr      (chroma_addr),
+      .run              (run),
+      .reverse          (reverse)
   );
 
   // Pack
-  afl_out_item_t item;
+  afl_out_item_t [PLANES-1:0] item;
 
   afl_out_pack u_pack (
-      .clk       (clk),
-      .en        (en),
-      .format    (out_cfg.fmt.pixel_format),
-      .keep_alpha(keep_alpha),
-      .wr_disable(out_cfg.ctrl.wr_disable),
-      .code      (code),
-      .fp16      (fp16),
-      .lanes     (lanes_q3),
-      .tile_end  (tile_end_q[QUANT_LATENCY-1]),
-      .addr      (lane_addr),
-      .run       (run),
-      .reverse   (reverse),
-      .item      (item)
+      .clk         (clk),
+      .en          (en),
+      .format      (out_cfg.fmt.pixel_format),
+      .fmt         (fmt_q),
+      .keep_alpha  (keep_alpha),
+      .wr_disable  (out_cfg.ctrl.wr_disable),
+      .code        (chroma_code),
+      .fp16        (chroma_fp16),
+      .lanes       (chroma_lanes),
+      .tile_end    (chroma_tile_end),
+      .chroma      (chroma),
+      .chroma_valid(chroma_valid),
+      .addr        (lane_addr),
+      .chroma_addr (chroma_addr),
+      .run         (run),
+      .reverse     (reverse),
+      .item        (item)
   );
 
   // Segments. The emitter sees no item while the TNR tap holds the stages,

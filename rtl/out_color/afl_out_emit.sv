@@ -1,25 +1,31 @@
-// Segment emitter. Each word piece of a quad goes into a held word, and the
-// held word is sent once a piece for another word arrives, so a row of
-// quads that straddle words still leaves at one segment per clock. Two
-// pieces can be taken in one cycle when the first merges into the held word.
-// At a tile's end the held word is flushed, and the tile counts as drained
-// when its last segment is accepted, or at once if it wrote nothing.
+// Segment emitter. Each plane keeps a held word: every word piece of a quad
+// goes into it, and the held word is sent once a piece for another word
+// arrives, so a row of quads that straddle words still leaves at one segment
+// per clock and plane. Two pieces can be taken in one cycle when the first
+// merges into the held word. The planes work on the same quad independently
+// and the quad is taken once every plane is done with it. Their segments
+// meet in a round robin that holds its choice while the write DMA waits. At
+// a tile's end every held word is flushed, and the tile counts as drained
+// when the last segment of each plane is accepted, or at once for a plane
+// that wrote nothing.
 module afl_out_emit
   import afl_pkg::*;
   import afl_out_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Formatted quads
-    input  logic          item_valid,
-    input  afl_out_item_t item,
-    output logic          item_take,
+    input  logic                       item_valid,
+    input  afl_out_item_t [PLANES-1:0] item,
+    output logic                       item_take,
     // Write client
-    output logic          seg_valid,
-    input  logic          seg_ready,
-    output afl_wr_seg_t   seg,
-    output logic          tile_drained
+    output logic                       seg_valid,
+    input  logic                       seg_ready,
+    output afl_wr_seg_t                seg,
+    output logic                       tile_drained
 );
+
+  localparam int unsigned CountW = 3;
 
   typedef struct packed {
     afl_wr_seg_t seg;
@@ -27,65 +33,7 @@ module afl_out_emit
   } out_entry_t;
 
   typedef logic [$clog2(PIECES)-1:0] piece_index_t;
-
-  // Output buffer
-  logic push;
-  logic push_ready;
-  out_entry_t push_entry;
-  logic out_valid;
-  out_entry_t out_entry;
-
-  afl_skid #(
-      .WIDTH($bits(out_entry_t))
-  ) u_out_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push),
-      .in_ready (push_ready),
-      .in_data  (push_entry),
-      .out_valid(out_valid),
-      .out_ready(seg_ready),
-      .out_data (out_entry)
-  );
-
-  assign seg_valid = out_valid;
-  assign seg = out_entry.seg;
-
-  // Held word
-  logic held_valid_q;
-  logic [WORD_ADDR_W-1:0] held_addr_q;
-  logic [WORD_W-1:0] held_data_q;
-  logic [WORD_BYTES-1:0] held_strb_q;
-  logic flush_q;
-  logic started_q;
-  logic [PIECES-1:0] left_q;
-
-  // Next two pieces
-  logic [PIECES-1:0] left;
-  logic first_found;
-  logic second_found;
-  piece_index_t first;
-  piece_index_t second;
-
-  assign left = started_q ? left_q : item.valid;
-
-  always_comb begin
-    first_found = 1'b0;
-    second_found = 1'b0;
-    first = '0;
-    second = '0;
-    for (int k = 0; k < PIECES; k++) begin
-      if (left[k]) begin
-        if (!first_found) begin
-          first_found = 1'b1;
-          first = piece_index_t'(k);
-        end else if (!second_found) begin
-          second_found = 1'b1;
-          second = piece_index_t'(k);
-        end
-      end
-    end
-  end
+  typedef logic [$clog2(PLANES)-1:0] plane_index_t;
 
   // Piece data: a run shares its word, a lane repeats its pixel
   function automatic logic [WORD_W-1:0] piece_data(input logic [WORD_W-1:0] data, input logic run,
@@ -101,116 +49,253 @@ module afl_out_emit
     return word;
   endfunction
 
-  logic [WORD_W-1:0] first_data;
-  logic [WORD_W-1:0] second_data;
-  logic match;
-  logic [WORD_W-1:0] merged_data;
-  logic [WORD_BYTES-1:0] merged_strb;
+  // Quad hand-off
+  logic [PLANES-1:0] taken_q;
+  logic [PLANES-1:0] done;
 
-  assign first_data = piece_data(item.data, item.run, item.wide, first);
-  assign second_data = piece_data(item.data, item.run, item.wide, second);
-  assign match = held_valid_q && held_addr_q == item.addr[first];
-  assign merged_strb = held_strb_q | item.strb[first];
-
-  always_comb begin
-    for (int b = 0; b < WORD_BYTES; b++) begin
-      merged_data[8*b+:8] = item.strb[first][b] ? first_data[8*b+:8] : held_data_q[8*b+:8];
-    end
-  end
-
-  // Step
-  logic working;
-  logic send_held;
-  logic send_merged;
-  logic stall;
-  logic done;
-  logic drained_now;
-  logic [PIECES-1:0] left_next;
-
-  assign working = item_valid && !flush_q;
-  assign send_merged = working && first_found && match && second_found;
-  assign send_held = (working && first_found && !match && held_valid_q) || (flush_q && held_valid_q);
-  assign stall = (send_merged || send_held) && !push_ready;
-  assign drained_now = flush_q && !held_valid_q && !out_valid;
-
-  always_comb begin
-    left_next = left;
-    if (first_found) begin
-      left_next[first] = 1'b0;
-    end
-    if (send_merged) begin
-      left_next[second] = 1'b0;
-    end
-  end
-
-  assign done = working && !stall && left_next == '0;
-  assign item_take = done;
-  assign push = (send_merged || send_held) && push_ready;
-
-  always_comb begin
-    push_entry.seg.fence = 1'b0;
-    push_entry.seg.addr  = {held_addr_q, WORD_OFFSET_W'(0)};
-    push_entry.seg.data  = held_data_q;
-    push_entry.seg.strb  = held_strb_q;
-    push_entry.tile_last = flush_q;
-    if (send_merged) begin
-      push_entry.seg.data = merged_data;
-      push_entry.seg.strb = merged_strb;
-    end
-  end
+  assign item_take = item_valid && &(taken_q | done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_valid_q <= 1'b0;
-      flush_q <= 1'b0;
-      started_q <= 1'b0;
-      left_q <= '0;
-    end else begin
-      if (flush_q) begin
-        if (held_valid_q ? push_ready : !out_valid) begin
-          held_valid_q <= 1'b0;
-          flush_q <= 1'b0;
-        end
-      end else if (working && !stall) begin
-        if (first_found) begin
-          held_valid_q <= 1'b1;
-        end
-        started_q <= !done;
-        left_q <= left_next;
-        flush_q <= done && item.tile_end;
-      end
+      taken_q <= '0;
+    end else if (item_take) begin
+      taken_q <= '0;
+    end else if (item_valid) begin
+      taken_q <= taken_q | done;
     end
   end
 
-  // Held word contents
-  always_ff @(posedge clk) begin
-    if (working && !stall && first_found) begin
+  // Plane outputs
+  logic [PLANES-1:0] out_valid;
+  logic [PLANES-1:0] out_ready;
+  out_entry_t [PLANES-1:0] out_entry;
+  logic [PLANES-1:0] plane_drained;
+
+  for (genvar p = 0; p < PLANES; p++) begin : g_plane
+    // Output buffer
+    logic push;
+    logic push_ready;
+    out_entry_t push_entry;
+
+    afl_skid #(
+        .WIDTH($bits(out_entry_t))
+    ) u_out_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push),
+        .in_ready (push_ready),
+        .in_data  (push_entry),
+        .out_valid(out_valid[p]),
+        .out_ready(out_ready[p]),
+        .out_data (out_entry[p])
+    );
+
+    // Held word
+    logic held_valid_q;
+    logic [WORD_ADDR_W-1:0] held_addr_q;
+    logic [WORD_W-1:0] held_data_q;
+    logic [WORD_BYTES-1:0] held_strb_q;
+    logic flush_q;
+    logic started_q;
+    logic [PIECES-1:0] left_q;
+
+    // Next two pieces
+    logic [PIECES-1:0] left;
+    logic first_found;
+    logic second_found;
+    piece_index_t first;
+    piece_index_t second;
+
+    assign left = started_q ? left_q : item[p].valid;
+
+    always_comb begin
+      first_found = 1'b0;
+      second_found = 1'b0;
+      first = '0;
+      second = '0;
+      for (int k = 0; k < PIECES; k++) begin
+        if (left[k]) begin
+          if (!first_found) begin
+            first_found = 1'b1;
+            first = piece_index_t'(k);
+          end else if (!second_found) begin
+            second_found = 1'b1;
+            second = piece_index_t'(k);
+          end
+        end
+      end
+    end
+
+    logic [WORD_W-1:0] first_data;
+    logic [WORD_W-1:0] second_data;
+    logic match;
+    logic [WORD_W-1:0] merged_data;
+    logic [WORD_BYTES-1:0] merged_strb;
+
+    assign first_data = piece_data(item[p].data, item[p].run, item[p].wide, first);
+    assign second_data = piece_data(item[p].data, item[p].run, item[p].wide, second);
+    assign match = held_valid_q && held_addr_q == item[p].addr[first];
+    assign merged_strb = held_strb_q | item[p].strb[first];
+
+    always_comb begin
+      for (int b = 0; b < WORD_BYTES; b++) begin
+        merged_data[8*b+:8] = item[p].strb[first][b] ? first_data[8*b+:8] : held_data_q[8*b+:8];
+      end
+    end
+
+    // Step
+    logic working;
+    logic send_held;
+    logic send_merged;
+    logic stall;
+    logic drained_now;
+    logic [PIECES-1:0] left_next;
+
+    assign working = item_valid && !taken_q[p] && !flush_q;
+    assign send_merged = working && first_found && match && second_found;
+    assign send_held = (working && first_found && !match && held_valid_q) ||
+        (flush_q && held_valid_q);
+    assign stall = (send_merged || send_held) && !push_ready;
+    assign drained_now = flush_q && !held_valid_q && !out_valid[p];
+
+    always_comb begin
+      left_next = left;
+      if (first_found) begin
+        left_next[first] = 1'b0;
+      end
       if (send_merged) begin
-        held_addr_q <= item.addr[second];
-        held_data_q <= second_data;
-        held_strb_q <= item.strb[second];
-      end else if (match) begin
-        held_data_q <= merged_data;
-        held_strb_q <= merged_strb;
+        left_next[second] = 1'b0;
+      end
+    end
+
+    assign done[p] = working && !stall && left_next == '0;
+    assign push = (send_merged || send_held) && push_ready;
+
+    always_comb begin
+      push_entry.seg.fence = 1'b0;
+      push_entry.seg.addr  = {held_addr_q, WORD_OFFSET_W'(0)};
+      push_entry.seg.data  = held_data_q;
+      push_entry.seg.strb  = held_strb_q;
+      push_entry.tile_last = flush_q;
+      if (send_merged) begin
+        push_entry.seg.data = merged_data;
+        push_entry.seg.strb = merged_strb;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_valid_q <= 1'b0;
+        flush_q <= 1'b0;
+        started_q <= 1'b0;
+        left_q <= '0;
       end else begin
-        held_addr_q <= item.addr[first];
-        held_data_q <= first_data;
-        held_strb_q <= item.strb[first];
+        if (flush_q) begin
+          if (held_valid_q ? push_ready : !out_valid[p]) begin
+            held_valid_q <= 1'b0;
+            flush_q <= 1'b0;
+          end
+        end else if (working && !stall) begin
+          if (first_found) begin
+            held_valid_q <= 1'b1;
+          end
+          started_q <= !done[p];
+          left_q <= left_next;
+          flush_q <= done[p] && item[p].tile_end;
+        end
+      end
+    end
+
+    // Held word contents
+    always_ff @(posedge clk) begin
+      if (working && !stall && first_found) begin
+        if (send_merged) begin
+          held_addr_q <= item[p].addr[second];
+          held_data_q <= second_data;
+          held_strb_q <= item[p].strb[second];
+        end else if (match) begin
+          held_data_q <= merged_data;
+          held_strb_q <= merged_strb;
+        end else begin
+          held_addr_q <= item[p].addr[first];
+          held_data_q <= first_data;
+          held_strb_q <= item[p].strb[first];
+        end
+      end
+    end
+
+    assign plane_drained[p] = (out_valid[p] && out_ready[p] && out_entry[p].tile_last) ||
+        drained_now;
+  end
+
+  // Round robin over the planes, held while a segment waits
+  logic hold_q;
+  plane_index_t hold_plane_q;
+  plane_index_t last_q;
+  plane_index_t pick;
+  logic pick_found;
+
+  always_comb begin
+    plane_index_t candidate;
+    candidate = '0;
+    pick = hold_plane_q;
+    pick_found = hold_q;
+    if (!hold_q) begin
+      for (int i = 1; i <= PLANES; i++) begin
+        candidate = plane_index_t'((int'(last_q) + i) % PLANES);
+        if (!pick_found && out_valid[candidate]) begin
+          pick_found = 1'b1;
+          pick = candidate;
+        end
       end
     end
   end
 
-  // Drained
-  logic drained_q;
+  assign seg_valid = pick_found;
+  assign seg = out_entry[pick].seg;
+
+  always_comb begin
+    out_ready = '0;
+    out_ready[pick] = pick_found && seg_ready;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drained_q <= 1'b0;
+      hold_q <= 1'b0;
+      hold_plane_q <= '0;
+      last_q <= '0;
     end else begin
-      drained_q <= (out_valid && seg_ready && out_entry.tile_last) || drained_now;
+      hold_q <= seg_valid && !seg_ready;
+      hold_plane_q <= pick;
+      if (seg_valid && seg_ready) begin
+        last_q <= pick;
+      end
     end
   end
 
-  assign tile_drained = drained_q;
+  // Drained once every plane has drained the tile
+  logic [PLANES-1:0][CountW-1:0] drained_count_q;
+  logic all_drained;
+
+  always_comb begin
+    all_drained = 1'b1;
+    for (int p = 0; p < PLANES; p++) begin
+      if (drained_count_q[p] == '0) begin
+        all_drained = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drained_count_q <= '0;
+    end else begin
+      for (int p = 0; p < PLANES; p++) begin
+        drained_count_q[p] <= drained_count_q[p] + CountW'(plane_drained[p]) - CountW'(all_drained);
+      end
+    end
+  end
+
+  assign tile_drained = all_drained;
 
 endmodule
