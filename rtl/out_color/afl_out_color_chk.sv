@@ -18,43 +18,63 @@ module afl_out_color_chk
     input logic         tile_drained
 );
 
-  // Composition position of an output byte lies in the target and sub-frame
+  // An output byte belongs to a pixel, or to the even pixel of a chroma
+  // pair, whose composition position lies in the target and sub-frame
   function automatic logic byte_inside(input afl_out_cfg_t c, input logic [ADDR_W-1:0] addr);
-    longint unsigned offset;
-    longint unsigned pitch;
-    longint unsigned bpp;
-    longint unsigned ox;
-    longint unsigned oy;
-    longint unsigned x;
-    longint unsigned y;
-    logic in_box;
+    afl_out_pkg::afl_out_fmt_t fmt;
+    int unsigned planes;
+    fmt = afl_out_pkg::out_format(c.fmt.pixel_format);
+    planes = !fmt.yuv ? 1 : fmt.planar ? 3 : 2;
+    for (int unsigned p = 0; p < planes; p++) begin
+      longint unsigned base;
+      longint unsigned offset;
+      longint unsigned pitch;
+      longint unsigned columns;
+      longint unsigned rows;
+      longint unsigned ox;
+      longint unsigned oy;
+      longint unsigned x;
+      longint unsigned y;
+      logic sub_x;
+      logic sub_y;
+      logic in_box;
 
-    pitch = longint'(c.plane_pitch[0]);
-    bpp   = c.fmt.pixel_format == FMT_FP16_RGBA ? 8 : 4;
-    if (addr < c.plane_addr[0][ADDR_W-1:0] || pitch == 0) begin
-      return 1'b0;
+      base = longint'(c.plane_addr[p][ADDR_W-1:0]);
+      pitch = longint'(c.plane_pitch[p]);
+      sub_x = p > 0 && fmt.sub_x;
+      sub_y = p > 0 && fmt.sub_y;
+      columns = (longint'(c.img_width) + (sub_x ? 2 : 1)) >> sub_x;
+      rows = (longint'(c.img_height) + (sub_y ? 2 : 1)) >> sub_y;
+      if (longint'(addr) < base || pitch == 0) begin
+        continue;
+      end
+      offset = longint'(addr) - base;
+      oy = offset / pitch;
+      ox = (offset % pitch) >> (p == 0 ? fmt.luma_bytes_log2 : fmt.chroma_bytes_log2);
+      if (ox >= columns || oy >= rows) begin
+        continue;
+      end
+      ox = ox << sub_x;
+      oy = oy << sub_y;
+      if (c.ctrl.flip_x) begin
+        ox = longint'(c.img_width) - ox;
+      end
+      if (c.ctrl.flip_y) begin
+        oy = longint'(c.img_height) - oy;
+      end
+      x = c.ctrl.transpose ? oy : ox;
+      y = c.ctrl.transpose ? ox : oy;
+      in_box = x >= longint'(c.target.left) && x < longint'(c.target.right)
+          && y >= longint'(c.target.top) && y < longint'(c.target.bottom);
+      if (c.ctrl.subframe_en) begin
+        in_box = in_box && x >= longint'(c.subframe.left) && x < longint'(c.subframe.right)
+            && y >= longint'(c.subframe.top) && y < longint'(c.subframe.bottom);
+      end
+      if (in_box) begin
+        return 1'b1;
+      end
     end
-    offset = longint'(addr - c.plane_addr[0][ADDR_W-1:0]);
-    oy = offset / pitch;
-    ox = (offset % pitch) / bpp;
-    if (ox > longint'(c.img_width) || oy > longint'(c.img_height)) begin
-      return 1'b0;
-    end
-    if (c.ctrl.flip_x) begin
-      ox = longint'(c.img_width) - ox;
-    end
-    if (c.ctrl.flip_y) begin
-      oy = longint'(c.img_height) - oy;
-    end
-    x = c.ctrl.transpose ? oy : ox;
-    y = c.ctrl.transpose ? ox : oy;
-    in_box = x >= longint'(c.target.left) && x < longint'(c.target.right)
-        && y >= longint'(c.target.top) && y < longint'(c.target.bottom);
-    if (c.ctrl.subframe_en) begin
-      in_box = in_box && x >= longint'(c.subframe.left) && x < longint'(c.subframe.right)
-          && y >= longint'(c.subframe.top) && y < longint'(c.subframe.bottom);
-    end
-    return in_box;
+    return 1'b0;
   endfunction
 
   function automatic logic strobes_inside(input afl_out_cfg_t c, input afl_wr_seg_t s);
@@ -111,6 +131,12 @@ module afl_out_color_chk
 
   a_no_write_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid |-> !out_cfg.ctrl.wr_disable);
+
+  // YUV quads run along memory rows, which chroma pairs rely on
+  a_yuv_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid && afl_out_pkg::out_format(
+      out_cfg.fmt.pixel_format
+  ).yuv |-> drain_data.pos.column == out_cfg.ctrl.transpose);
 
   // Tap only with TNR on
   a_tap_off :
