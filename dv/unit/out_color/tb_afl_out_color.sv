@@ -1,9 +1,12 @@
 // Unit test of afl_out_color with a TNR tap sink
 module tb_afl_out_color;
   import afl_pkg::*;
+  import afl_out_pkg::afl_out_fmt_t;
+  import afl_out_pkg::out_format;
 
   localparam int unsigned TimeoutCycles = 3_000_000;
   localparam int unsigned Jobs = 40;
+  localparam int unsigned YuvJobs = 96;
   localparam int unsigned MaxWidth = 200;
   localparam int unsigned MaxHeight = 90;
   localparam logic [15:0] Fp16One = 16'h3C00;
@@ -141,6 +144,129 @@ module tb_afl_out_color;
   int unsigned written[longint unsigned];
   int errors;
 
+  // Quantized Y, U and V of a YUV job by memory position (row x 65536 + column)
+  int unsigned yuv_code[longint unsigned][3];
+
+  function automatic int unsigned depth_bits(input afl_out_fmt_t f);
+    case (f.depth)
+      afl_out_pkg::DEPTH_10: return 10;
+      afl_out_pkg::DEPTH_12: return 12;
+      afl_out_pkg::DEPTH_16: return 16;
+      default: return 8;
+    endcase
+  endfunction
+
+  // 16-bit sample word of a code
+  function automatic logic [15:0] sample_word(input afl_out_fmt_t f, input int unsigned value);
+    int unsigned n;
+    n = depth_bits(f);
+    return f.msb_aligned ? 16'(value << (16 - n)) : 16'(value);
+  endfunction
+
+  task automatic expect_sample(input afl_out_cfg_t c, input int unsigned plane,
+                               input int unsigned column, input int unsigned row,
+                               input int unsigned bytes, input logic [31:0] value);
+    longint unsigned addr;
+    if (c.ctrl.wr_disable) begin
+      return;
+    end
+    addr = longint'(c.plane_addr[plane]) + longint'(row) * longint'(c.plane_pitch[plane]) +
+        longint'(column * bytes);
+    for (int i = 0; i < bytes; i++) begin
+      expected_bytes[addr+i] = value[8*i+:8];
+    end
+  endtask
+
+  // Luma sample now, chroma once the job's pixels are known
+  task automatic record_yuv(input afl_out_cfg_t c, input int unsigned x, input int unsigned y,
+                            input afl_drain_pixel_t p);
+    afl_out_fmt_t f;
+    int unsigned ox;
+    int unsigned oy;
+    int unsigned n;
+    int unsigned rm;
+    longint unsigned key;
+    f  = out_format(c.fmt.pixel_format);
+    n  = depth_bits(f);
+    rm = c.ctrl.round_mode;
+    ox = c.ctrl.transpose ? y : x;
+    oy = c.ctrl.transpose ? x : y;
+    if (c.ctrl.flip_x) ox = c.img_width - ox;
+    if (c.ctrl.flip_y) oy = c.img_height - oy;
+    key = longint'(oy) * 65536 + longint'(ox);
+    yuv_code[key][0] = quantize(p.color[1], n, rm);
+    yuv_code[key][1] = quantize(p.color[2], n, rm);
+    yuv_code[key][2] = quantize(p.color[0], n, rm);
+    expect_sample(c, 0, ox, oy, n > 8 ? 2 : 1, 32'(sample_word(f, yuv_code[key][0])));
+  endtask
+
+  // Chroma samples from the codes of their luma pairs
+  task automatic expect_chroma(input afl_out_cfg_t c);
+    afl_out_fmt_t f;
+    int unsigned  n;
+    int unsigned  sub_x;
+    int unsigned  sub_y;
+    f = out_format(c.fmt.pixel_format);
+    n = depth_bits(f);
+    sub_x = f.sub_x;
+    sub_y = f.sub_y;
+    foreach (yuv_code[key]) begin
+      int unsigned ox;
+      int unsigned oy;
+      int unsigned result[2];
+      ox = int'(key % 65536);
+      oy = int'(key / 65536);
+      if ((sub_x && ox % 2 != 0) || (sub_y && oy % 2 != 0)) continue;
+      for (int comp = 0; comp < 2; comp++) begin
+        int unsigned rows  [2];
+        int unsigned value;
+        for (int j = 0; j <= int'(sub_y); j++) begin
+          int unsigned a;
+          int unsigned b;
+          longint unsigned first;
+          first = longint'(oy + j) * 65536 + ox;
+          if (!yuv_code.exists(first) || (sub_x && !yuv_code.exists(first + 1))) begin
+            errors++;
+            $error("pair of (%0d, %0d) not written", ox, oy + j);
+            continue;
+          end
+          a = yuv_code[first][comp+1];
+          b = sub_x ? yuv_code[first+1][comp+1] : a;
+          case (c.fmt.chroma_loc_h)
+            0: rows[j] = a;
+            1: rows[j] = a + b;
+            default: rows[j] = b;
+          endcase
+          if (!sub_x) rows[j] = a;
+        end
+        if (!sub_y) begin
+          value = rows[0];
+          if (sub_x && c.fmt.chroma_loc_h == 1) value = (value + 1) / 2;
+        end else begin
+          case (c.fmt.chroma_loc_v)
+            0: value = rows[0];
+            1: value = rows[0] + rows[1];
+            default: value = rows[1];
+          endcase
+          if (c.fmt.chroma_loc_h == 1 && c.fmt.chroma_loc_v == 1) value = (value + 2) / 4;
+          else if (c.fmt.chroma_loc_h == 1 || c.fmt.chroma_loc_v == 1) value = (value + 1) / 2;
+        end
+        result[comp] = value;
+      end
+      if (f.planar) begin
+        expect_sample(c, 1, ox >> sub_x, oy >> sub_y, n > 8 ? 2 : 1, 32'(sample_word(f, result[0]
+                      )));
+        expect_sample(c, 2, ox >> sub_x, oy >> sub_y, n > 8 ? 2 : 1, 32'(sample_word(f, result[1]
+                      )));
+      end else if (n == 8) begin
+        expect_sample(c, 1, ox >> sub_x, oy >> sub_y, 2, {16'd0, 8'(result[1]), 8'(result[0])});
+      end else begin
+        expect_sample(c, 1, ox >> sub_x, oy >> sub_y, 4, {
+                      sample_word(f, result[1]), sample_word(f, result[0])});
+      end
+    end
+  endtask
+
   task automatic expect_pixel(input afl_out_cfg_t c, input int unsigned x, input int unsigned y,
                               input afl_drain_pixel_t p);
     int unsigned ox;
@@ -156,6 +282,10 @@ module tb_afl_out_color;
     int unsigned a;
     int unsigned rm;
 
+    if (out_format(c.fmt.pixel_format).yuv) begin
+      record_yuv(c, x, y, p);
+      return;
+    end
     ox = c.ctrl.transpose ? y : x;
     oy = c.ctrl.transpose ? x : y;
     if (c.ctrl.flip_x) ox = c.img_width - ox;
@@ -240,6 +370,7 @@ module tb_afl_out_color;
     tiles_x = (width + TILE_W - 1) / TILE_W;
     tiles_y = (height + TILE_H - 1) / TILE_H;
     drain_q.delete();
+    yuv_code.delete();
     tiles_expected = tiles_x * tiles_y;
     for (int ty = 0; ty < tiles_y; ty++) begin
       for (int tx = 0; tx < tiles_x; tx++) begin
@@ -298,6 +429,9 @@ module tb_afl_out_color;
     end
     drain_q[drain_q.size()-1].pos.job_last = 1'b1;
     quads_in_job = drain_q.size();
+    if (out_format(c.fmt.pixel_format).yuv) begin
+      expect_chroma(c);
+    end
   endtask
 
   function automatic afl_out_cfg_t random_cfg(input int job);
@@ -352,6 +486,104 @@ module tb_afl_out_color;
     bpp = bytes_per_pixel(c.fmt.pixel_format);
     c.plane_addr[0] = 64'(32 * $urandom_range(1, 4096)) + 64'h1_0000_0000;
     c.plane_pitch[0] = 32 * (((c.img_width + 1) * bpp + 31) / 32 + $urandom_range(0, 3));
+    return c;
+  endfunction
+
+  // Edges of one axis with the parity that a subsampled memory axis needs
+  function automatic void even_edges(inout logic [15:0] low, inout logic [15:0] high,
+                                     input int unsigned size, input int unsigned parity);
+    if (low % 2 != parity) low = low + 1;
+    if (high % 2 != parity) high = high - 1;
+    if (high <= low || high > size) begin
+      low  = 16'(parity);
+      high = 16'(parity + 2);
+    end
+  endfunction
+
+  function automatic afl_out_cfg_t random_yuv_cfg(input int job);
+    afl_out_cfg_t c;
+    afl_out_fmt_t f;
+    afl_format_e  formats  [24];
+    int unsigned  width;
+    int unsigned  height;
+    int unsigned  x_parity;
+    int unsigned  y_parity;
+    formats = '{
+        FMT_Y8_UV8_444,
+        FMT_Y8_UV8_422,
+        FMT_Y8_UV8_420,
+        FMT_Y8_U8_V8_444,
+        FMT_Y8_U8_V8_422,
+        FMT_Y8_U8_V8_420,
+        FMT_Y10_UV10_444,
+        FMT_Y10_UV10_422,
+        FMT_Y10_UV10_420,
+        FMT_Y10_U10_V10_444,
+        FMT_Y10_U10_V10_422,
+        FMT_Y10_U10_V10_420,
+        FMT_Y12_UV12_444,
+        FMT_Y12_UV12_422,
+        FMT_Y12_UV12_420,
+        FMT_Y12_U12_V12_444,
+        FMT_Y12_U12_V12_422,
+        FMT_Y12_U12_V12_420,
+        FMT_Y16_VU16_444,
+        FMT_Y16_VU16_422,
+        FMT_Y16_VU16_420,
+        FMT_Y16_U16_V16_444,
+        FMT_Y16_U16_V16_422,
+        FMT_Y16_U16_V16_420
+    };
+    c = '0;
+    c.fmt.pixel_format = formats[job%24];
+    c.fmt.chroma_loc_h = 2'($urandom_range(0, 2));
+    c.fmt.chroma_loc_v = 2'($urandom_range(0, 2));
+    f = out_format(c.fmt.pixel_format);
+    c.alpha.fill_mode = ALPHA_FILL_OPAQUE;
+    c.ctrl.round_mode = afl_round_e'($urandom_range(0, 2));
+    c.ctrl.transpose = $urandom_range(0, 1);
+    c.ctrl.flip_x = $urandom_range(0, 1);
+    c.ctrl.flip_y = $urandom_range(0, 1);
+    c.ctrl.wr_disable = $urandom_range(0, 23) == 0;
+    width = $urandom_range(4, MaxWidth);
+    height = $urandom_range(4, MaxHeight);
+    if (c.ctrl.transpose) begin
+      c.img_width  = 16'(height - 1);
+      c.img_height = 16'(width - 1);
+    end else begin
+      c.img_width  = 16'(width - 1);
+      c.img_height = 16'(height - 1);
+    end
+    c.target.left = 16'($urandom_range(0, width - 1));
+    c.target.right = 16'($urandom_range(c.target.left + 1, width));
+    c.target.top = 16'($urandom_range(0, height - 1));
+    c.target.bottom = 16'($urandom_range(c.target.top + 1, height));
+    if ($urandom_range(0, 3) == 0) begin
+      c.target = '{left: 16'd0, right: 16'(width), top: 16'd0, bottom: 16'(height)};
+    end
+
+    // Even corners in memory coordinates
+    x_parity = c.ctrl.flip_x ? (c.img_width + 1) % 2 : 0;
+    y_parity = c.ctrl.flip_y ? (c.img_height + 1) % 2 : 0;
+    if (f.sub_x) begin
+      if (c.ctrl.transpose) even_edges(c.target.top, c.target.bottom, height, x_parity);
+      else even_edges(c.target.left, c.target.right, width, x_parity);
+    end
+    if (f.sub_y) begin
+      if (c.ctrl.transpose) even_edges(c.target.left, c.target.right, width, y_parity);
+      else even_edges(c.target.top, c.target.bottom, height, y_parity);
+    end
+
+    // Planes apart, pitches of a row and up to three more words
+    for (int p = 0; p < 3; p++) begin
+      int unsigned columns;
+      int unsigned bytes_log2;
+      columns = p > 0 && f.sub_x ? (c.img_width + 2) / 2 : c.img_width + 1;
+      bytes_log2 = p == 0 ? f.luma_bytes_log2 : f.chroma_bytes_log2;
+      c.plane_addr[p] = 64'h1_0000_0000 + 64'(p) * 64'h1000_0000 +
+          64'(32 * $urandom_range(0, 4096));
+      c.plane_pitch[p] = 32 * (((columns << bytes_log2) + 31) / 32 + $urandom_range(0, 3));
+    end
     return c;
   endfunction
 
@@ -439,6 +671,7 @@ module tb_afl_out_color;
     automatic int unsigned start_cycle;
     automatic int unsigned cycles;
     automatic longint unsigned missing;
+    automatic logic full_rate;
 
     errors = 0;
     tiles_drained = 0;
@@ -453,9 +686,10 @@ module tb_afl_out_color;
     repeat (8) @(posedge clk);
     rst_n = 1'b1;
 
-    for (int job = 0; job < Jobs; job++) begin
-      c = random_cfg(job);
+    for (int job = 0; job < Jobs + YuvJobs; job++) begin
+      c = job < Jobs ? random_cfg(job) : random_yuv_cfg(job - Jobs);
       // Full-rate job for the throughput check
+      full_rate = job == 0 || job == Jobs || job == Jobs + 1;
       if (job == 0) begin
         c.fmt.pixel_format = FMT_A8R8G8B8;
         c.ctrl.transpose = 1'b0;
@@ -466,6 +700,20 @@ module tb_afl_out_color;
         c.target = '{left: 16'd3, right: 16'd189, top: 16'd0, bottom: 16'd64};
         c.plane_pitch[0] = 32 * 24;
       end
+      // Full-rate YUV jobs: three 16-bit planes, and 4:2:0 down columns
+      if (job == Jobs || job == Jobs + 1) begin
+        c.fmt.pixel_format = job == Jobs ? FMT_Y16_U16_V16_444 : FMT_Y8_UV8_420;
+        c.fmt.chroma_loc_h = 2'd1;
+        c.fmt.chroma_loc_v = 2'd1;
+        c.ctrl.transpose = job != Jobs;
+        c.ctrl.flip_x = 1'b1;
+        c.ctrl.flip_y = 1'b0;
+        c.ctrl.wr_disable = 1'b0;
+        c.img_width = job == Jobs ? 16'd191 : 16'd63;
+        c.img_height = job == Jobs ? 16'd63 : 16'd191;
+        c.target = '{left: 16'd2, right: 16'd190, top: 16'd0, bottom: 16'd64};
+        for (int p = 0; p < 3; p++) c.plane_pitch[p] = 32 * 16;
+      end
       expected_bytes.delete();
       written.delete();
       @(negedge clk);
@@ -474,8 +722,8 @@ module tb_afl_out_color;
       repeat (4) @(negedge clk);
       build_job(c);
       tiles_drained = 0;
-      drain_rate = job == 0 ? 100 : $urandom_range(30, 100);
-      ready_rate = job == 0 ? 100 : $urandom_range(20, 100);
+      drain_rate = full_rate ? 100 : $urandom_range(30, 100);
+      ready_rate = full_rate ? 100 : $urandom_range(20, 100);
       start_cycle = $time / 10;
       while (tiles_drained < tiles_expected) @(posedge clk);
       cycles = $time / 10 - start_cycle;
@@ -492,9 +740,9 @@ module tb_afl_out_color;
         errors++;
         $error("job %0d: %0d bytes not written", job, missing);
       end
-      if (job == 0 && cycles > quads_in_job + quads_in_job / 16 + 60) begin
+      if (full_rate && cycles > quads_in_job + quads_in_job / 16 + 60) begin
         errors++;
-        $error("job 0: %0d quads took %0d cycles", quads_in_job, cycles);
+        $error("job %0d: %0d quads took %0d cycles", job, quads_in_job, cycles);
       end
       $display(
           "job %0d: format %0d fill %0d round %0d transpose %0d flip %0d%0d, %0d quads in %0d cycles",
