@@ -587,6 +587,54 @@ addresses, ``afl_out_pack`` packs bytes and strobes, and ``afl_out_emit``
 merges lanes into 32-byte word segments for the write DMA and pulses
 ``tile_drained`` once per tile.
 
+YUV outputs
+~~~~~~~~~~~
+
+A YUV output is quantized like the RGB formats, one code per component at
+every pixel, and the chroma is then downsampled by ``afl_out_chroma`` in two
+stages between the quantizer and the packer. We rely on the drain order
+there: every quad is a run along one memory row (row quads, or column quads
+when transposed), and the rows of a tile come one after another. A horizontal
+pair is therefore two neighbouring lanes, or the last lane of the quad before
+and lane 0 of this one, which a one-sample carry covers. Which lanes open a
+pair follows from the parity of the quad's first coordinate along the row,
+flipped when ``OutFlipX`` meets an odd image width. The first stage forms the
+pair's sum for siting 1 or picks the sited sample, and keeps one result per
+pair, in the lane that closes it.
+
+For 4:2:0 the first row of a pair writes its horizontal results into a row
+store (``afl_ram_1r1w``, 16 x 68 bits in the large build and 32 x 34 in the
+small one, so flops) at the quad's place in the row, which is the quad's
+coordinate divided by PPC, modulo 64 / PPC. Both rows of a pair cover the
+same columns of the same tile, so the second row finds its partner at the
+same place. It reads the store as it enters the first stage while the quad
+ahead may be writing the same entry, and that write is forwarded. The second
+stage adds the two rows, or picks one, and rounds once. First rows leave
+with no chroma.
+
+``afl_out_addr`` computes the start of the run in each plane: plane 0 at the
+quad's first memory column, the chroma planes at the chroma column of the
+first pair closed in the quad and at the chroma row, each with its own two
+16x16 row products. ``afl_out_pack`` lays out each plane's elements (luma
+samples, U and V pairs or single samples) and rotates each run into at most
+two words, as for the RGB formats. The strobes come from the lanes for
+plane 0 and from the closed pairs for the chroma planes, so partial words at
+the target's edges need nothing more.
+
+The write side keeps up with two or three planes because ``afl_out_emit``
+keeps one held word per plane. Each plane merges its runs into its own word
+and sends it when the next run moves on, into its own two-entry buffer, and
+a round robin passes the planes' segments to the single write client. A quad
+is taken once every plane has finished with it. A plane writes at most 16
+bytes per quad (4:4:4 pairs at 16 bits in the large build), so the three
+planes together send well under one segment per clock, and the extra cycle
+a plane needs at the start of a row overlaps with the other planes. The unit
+testbench drains 3,008 quads at full rate in 3,057 cycles for planar 4:4:4 at
+16 bits with ``OutFlipX``, and in 3,056 cycles for 8-bit 4:2:0 transposed,
+against 3,055 for A8R8G8B8. ``tile_drained`` is raised once every plane has
+drained the tile, counted per plane because a plane can finish a small tile
+before another plane has sent the last segment of the tile before.
+
 TNR
 ---
 
