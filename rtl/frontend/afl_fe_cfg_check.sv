@@ -76,8 +76,11 @@ module afl_fe_cfg_check
   always_ff @(posedge clk) begin
     out_fmt_q <= format_info(desc.out.fmt.pixel_format);
     tnr_fmt_ok_q <= afl_tnr_pkg::tnr_format_ok(desc.tnr.out.pixel_format);
-    out_w1_q <= (COORD_W + 1)'(desc.out.img_width) + 1'b1;
-    out_h1_q <= (COORD_W + 1)'(desc.out.img_height) + 1'b1;
+    // Composition size: the output image, transposed back
+    out_w1_q <= (COORD_W + 1)'(desc.out.ctrl.transpose ? desc.out.img_height : desc.out.img_width) +
+        1'b1;
+    out_h1_q <= (COORD_W + 1)'(desc.out.ctrl.transpose ? desc.out.img_width : desc.out.img_height) +
+        1'b1;
     tnr_on_q <= HAS_TNR && desc.tnr.ctrl.enable;
     tnr_feature_q <= desc.tnr.ctrl.enable && (!HAS_TNR || desc.tnr.out.round_mode == ROUND_SR ||
         desc.tnr.ctrl.alpha_smooth || desc.tnr.ctrl.fast_recover || desc.tnr.ctrl.legacy ||
