@@ -1095,6 +1095,8 @@ H = ``OutImgHeight`` + 1. The composition pixel (x, y) is written at memory
 column and row (mx, my): ``OutTranspose`` swaps x and y, then ``OutFlipX``
 replaces mx by W - 1 - mx and ``OutFlipY`` replaces my by H - 1 - my. Chroma
 pairs, siting and the corner rule below are all in memory coordinates. The
+composition is therefore H x W with ``OutTranspose``, and the target and the
+destination rectangles must lie inside it (TARGET_RECT, DEST_RECT). The
 sample (or chroma pair) in column c and row r of plane p starts at byte
 ``OutPlane<p>Addr + r OutPlane<p>Pitch + c b``, with b as for sources, and
 the chroma planes hold W x H, ceil(W / 2) x H or ceil(W / 2) x ceil(H / 2)
