@@ -53,6 +53,8 @@ module afl_out_addr
   logic falling;
   logic signed [XW-1:0] first_x;
   logic signed [XW-1:0] first_x_q;
+  logic signed [XW-1:0] pair_x;
+  logic signed [XW-1:0] pair_x_q;
   afl_coord_t out_y_q;
   logic run_q1;
   logic reverse_q1;
@@ -69,9 +71,18 @@ module afl_out_addr
       {1'b0, out_x}
   );
 
+  // Column of the first pair closed in a run: the run's first column, or the
+  // one after it when the lanes run backwards
+  assign pair_x = lanes_along_x && flip_x ? $signed(
+      {1'b0, out_x}
+  ) - XW'(PPC - 2) : $signed(
+      {1'b0, out_x}
+  );
+
   always_ff @(posedge clk) begin
     if (en) begin
       first_x_q <= first_x;
+      pair_x_q <= pair_x;
       out_y_q <= out_y;
       run_q1 <= lanes_along_x;
       reverse_q1 <= falling;
@@ -88,7 +99,7 @@ module afl_out_addr
   logic run_q2;
   logic reverse_q2;
 
-  assign chroma_x = sub_x ? (first_x_q + $signed(XW'(flip_x))) >>> 1 : first_x_q;
+  assign chroma_x = sub_x ? pair_x_q >>> 1 : first_x_q;
   assign chroma_y = sub_y ? out_y_q >> 1 : out_y_q;
 
   always_comb begin
