@@ -252,11 +252,16 @@ module afl_out_emit
   end
 
   assign seg_valid = pick_found;
-  assign seg = out_entry[pick].seg;
 
   always_comb begin
+    seg = '0;
     out_ready = '0;
-    out_ready[pick] = pick_found && seg_ready;
+    for (int p = 0; p < PLANES; p++) begin
+      if (pick == plane_index_t'(p)) begin
+        seg = out_entry[p].seg;
+        out_ready[p] = pick_found && seg_ready;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
