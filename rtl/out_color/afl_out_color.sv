@@ -61,6 +61,8 @@ module afl_out_color
   logic keep_alpha;
   logic wide;
   afl_out_fmt_t fmt_q;
+  afl_coord_t memory_last_x_q;
+  afl_coord_t memory_last_y_q;
   logic pair_x_phase_q;
   logic pair_y_phase_q;
 
@@ -69,12 +71,17 @@ module afl_out_color
   assign keep_alpha = out_cfg.alpha.fill_mode == ALPHA_FILL_DESTINATION;
   assign wide = is_wide_format(out_cfg.fmt.pixel_format);
 
-  // A flipped memory axis of odd length starts its chroma pairs on odd
-  // composition coordinates.
+  // The output image is given in composition coordinates and lies
+  // transposed in memory. A flipped memory axis of odd length starts its
+  // chroma pairs on odd composition coordinates.
   always_ff @(posedge clk) begin
     fmt_q <= out_format(out_cfg.fmt.pixel_format);
-    pair_x_phase_q <= out_cfg.ctrl.flip_x && !out_cfg.img_width[0];
-    pair_y_phase_q <= out_cfg.ctrl.flip_y && !out_cfg.img_height[0];
+    memory_last_x_q <= out_cfg.ctrl.transpose ? out_cfg.img_height : out_cfg.img_width;
+    memory_last_y_q <= out_cfg.ctrl.transpose ? out_cfg.img_width : out_cfg.img_height;
+    pair_x_phase_q <= out_cfg.ctrl.flip_x &&
+        !(out_cfg.ctrl.transpose ? out_cfg.img_height[0] : out_cfg.img_width[0]);
+    pair_y_phase_q <= out_cfg.ctrl.flip_y &&
+        !(out_cfg.ctrl.transpose ? out_cfg.img_width[0] : out_cfg.img_height[0]);
   end
 
   // Input
@@ -419,8 +426,8 @@ module afl_out_color
       .transpose        (out_cfg.ctrl.transpose),
       .flip_x           (out_cfg.ctrl.flip_x),
       .flip_y           (out_cfg.ctrl.flip_y),
-      .last_x           (out_cfg.img_width),
-      .last_y           (out_cfg.img_height),
+      .last_x           (memory_last_x_q),
+      .last_y           (memory_last_y_q),
       .sub_x            (fmt_q.sub_x),
       .sub_y            (fmt_q.sub_y),
       .luma_bytes_log2  (fmt_q.luma_bytes_log2),

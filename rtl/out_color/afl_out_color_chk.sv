@@ -23,6 +23,10 @@ module afl_out_color_chk
   function automatic logic byte_inside(input afl_out_cfg_t c, input logic [ADDR_W-1:0] addr);
     afl_out_pkg::afl_out_fmt_t fmt;
     int unsigned planes;
+    logic [15:0] last_x;
+    logic [15:0] last_y;
+    last_x = c.ctrl.transpose ? c.img_height : c.img_width;
+    last_y = c.ctrl.transpose ? c.img_width : c.img_height;
     fmt = afl_out_pkg::out_format(c.fmt.pixel_format);
     planes = !fmt.yuv ? 1 : fmt.planar ? 3 : 2;
     for (int unsigned p = 0; p < planes; p++) begin
@@ -43,8 +47,8 @@ module afl_out_color_chk
       pitch = longint'(c.plane_pitch[p]);
       sub_x = p > 0 && fmt.sub_x;
       sub_y = p > 0 && fmt.sub_y;
-      columns = (longint'(c.img_width) + (sub_x ? 2 : 1)) >> sub_x;
-      rows = (longint'(c.img_height) + (sub_y ? 2 : 1)) >> sub_y;
+      columns = (longint'(last_x) + (sub_x ? 2 : 1)) >> sub_x;
+      rows = (longint'(last_y) + (sub_y ? 2 : 1)) >> sub_y;
       if (longint'(addr) < base || pitch == 0) begin
         continue;
       end
@@ -57,10 +61,10 @@ module afl_out_color_chk
       ox = ox << sub_x;
       oy = oy << sub_y;
       if (c.ctrl.flip_x) begin
-        ox = longint'(c.img_width) - ox;
+        ox = longint'(last_x) - ox;
       end
       if (c.ctrl.flip_y) begin
-        oy = longint'(c.img_height) - oy;
+        oy = longint'(last_y) - oy;
       end
       x = c.ctrl.transpose ? oy : ox;
       y = c.ctrl.transpose ? ox : oy;
