@@ -76,11 +76,8 @@ module afl_fe_cfg_check
   always_ff @(posedge clk) begin
     out_fmt_q <= format_info(desc.out.fmt.pixel_format);
     tnr_fmt_ok_q <= afl_tnr_pkg::tnr_format_ok(desc.tnr.out.pixel_format);
-    // Composition size: the output image, transposed back
-    out_w1_q <= (COORD_W + 1)'(desc.out.ctrl.transpose ? desc.out.img_height : desc.out.img_width) +
-        1'b1;
-    out_h1_q <= (COORD_W + 1)'(desc.out.ctrl.transpose ? desc.out.img_width : desc.out.img_height) +
-        1'b1;
+    out_w1_q <= (COORD_W + 1)'(desc.out.img_width) + 1'b1;
+    out_h1_q <= (COORD_W + 1)'(desc.out.img_height) + 1'b1;
     tnr_on_q <= HAS_TNR && desc.tnr.ctrl.enable;
     tnr_feature_q <= desc.tnr.ctrl.enable && (!HAS_TNR || desc.tnr.out.round_mode == ROUND_SR ||
         desc.tnr.ctrl.alpha_smooth || desc.tnr.ctrl.fast_recover || desc.tnr.ctrl.legacy ||
@@ -124,6 +121,12 @@ module afl_fe_cfg_check
   logic memory_y_parity;
   logic memory_x_odd;
   logic memory_y_odd;
+  logic [COORD_W-1:0] memory_last_x;
+  logic [COORD_W-1:0] memory_last_y;
+
+  // The output image is in composition coordinates and lies transposed in memory
+  assign memory_last_x = desc.out.ctrl.transpose ? desc.out.img_height : desc.out.img_width;
+  assign memory_last_y = desc.out.ctrl.transpose ? desc.out.img_width : desc.out.img_height;
 
   always_comb begin
     if (desc.out.ctrl.transpose) begin
@@ -133,8 +136,8 @@ module afl_fe_cfg_check
       memory_x_edges = {target.left[0], target.right[0], subframe.left[0], subframe.right[0]};
       memory_y_edges = {target.top[0], target.bottom[0], subframe.top[0], subframe.bottom[0]};
     end
-    memory_x_parity = desc.out.ctrl.flip_x && !desc.out.img_width[0];
-    memory_y_parity = desc.out.ctrl.flip_y && !desc.out.img_height[0];
+    memory_x_parity = desc.out.ctrl.flip_x && !memory_last_x[0];
+    memory_y_parity = desc.out.ctrl.flip_y && !memory_last_y[0];
     memory_x_odd = memory_x_edges[3] != memory_x_parity || memory_x_edges[2] != memory_x_parity ||
         (desc.out.ctrl.subframe_en && (memory_x_edges[1] != memory_x_parity ||
                                        memory_x_edges[0] != memory_x_parity));
@@ -148,17 +151,16 @@ module afl_fe_cfg_check
     // YUV outputs use their padded sizes, the others their image width
     for (int unsigned p = 0; p < PLANES; p++) begin
       logic [COORD_W-1:0] width;
-      width = desc.out.img_width;
+      width = memory_last_x;
       if (out_fmt_q.planes > 2'd1) begin
         width = p == 0 ? desc.out.luma_wpad : desc.out.chroma_wpad;
       end
       out_row_bytes_q[p] <= 33'((COORD_W + 1)'(width) + 1'b1) <<
           (p == 0 ? out_fmt_q.luma_bytes_log2 : out_fmt_q.chroma_bytes_log2);
     end
-    out_size_q <= out_fmt_q.planes > 2'd1 && (desc.out.img_width > desc.out.luma_wpad ||
-        desc.out.img_height > desc.out.luma_hpad ||
-        desc.out.img_width >> out_fmt_q.sub_x > desc.out.chroma_wpad ||
-        desc.out.img_height >> out_fmt_q.sub_y > desc.out.chroma_hpad);
+    out_size_q <= out_fmt_q.planes > 2'd1 && (memory_last_x > desc.out.luma_wpad ||
+        memory_last_y > desc.out.luma_hpad || memory_last_x >> out_fmt_q.sub_x > desc.out.chroma_wpad ||
+        memory_last_y >> out_fmt_q.sub_y > desc.out.chroma_hpad);
     out_siting_q <= (out_fmt_q.sub_x && desc.out.fmt.chroma_loc_h == 2'd3) ||
         (out_fmt_q.sub_y && desc.out.fmt.chroma_loc_v == 2'd3);
     target_outside_q <= (COORD_W + 1)'(target.right) > out_w1_q ||
