@@ -55,6 +55,15 @@ module tb_afl_out_color;
   // -------------------------------------------------------------------------
   // Reference model
   // -------------------------------------------------------------------------
+  // The output image is given in composition coordinates and lies transposed in memory
+  function automatic int unsigned memory_last_x(input afl_out_cfg_t c);
+    return c.ctrl.transpose ? c.img_height : c.img_width;
+  endfunction
+
+  function automatic int unsigned memory_last_y(input afl_out_cfg_t c);
+    return c.ctrl.transpose ? c.img_width : c.img_height;
+  endfunction
+
   function automatic int unsigned bytes_per_pixel(input afl_format_e format);
     return format == FMT_FP16_RGBA ? 8 : 4;
   endfunction
@@ -191,8 +200,8 @@ module tb_afl_out_color;
     rm = c.ctrl.round_mode;
     ox = c.ctrl.transpose ? y : x;
     oy = c.ctrl.transpose ? x : y;
-    if (c.ctrl.flip_x) ox = c.img_width - ox;
-    if (c.ctrl.flip_y) oy = c.img_height - oy;
+    if (c.ctrl.flip_x) ox = memory_last_x(c) - ox;
+    if (c.ctrl.flip_y) oy = memory_last_y(c) - oy;
     key = longint'(oy) * 65536 + longint'(ox);
     yuv_code[key][0] = quantize(p.color[1], n, rm);
     yuv_code[key][1] = quantize(p.color[2], n, rm);
@@ -288,8 +297,8 @@ module tb_afl_out_color;
     end
     ox = c.ctrl.transpose ? y : x;
     oy = c.ctrl.transpose ? x : y;
-    if (c.ctrl.flip_x) ox = c.img_width - ox;
-    if (c.ctrl.flip_y) oy = c.img_height - oy;
+    if (c.ctrl.flip_x) ox = memory_last_x(c) - ox;
+    if (c.ctrl.flip_y) oy = memory_last_y(c) - oy;
     bpp = bytes_per_pixel(c.fmt.pixel_format);
     addr = longint'(c.plane_addr[0]) + longint'(oy) * longint'(c.plane_pitch[0]) + longint'(ox * bpp);
 
@@ -471,13 +480,8 @@ module tb_afl_out_color;
     c.background.a = 16'($urandom());
     width = $urandom_range(8, MaxWidth);
     height = $urandom_range(4, MaxHeight);
-    if (c.ctrl.transpose) begin
-      c.img_width  = 16'(height - 1);
-      c.img_height = 16'(width - 1);
-    end else begin
-      c.img_width  = 16'(width - 1);
-      c.img_height = 16'(height - 1);
-    end
+    c.img_width = 16'(width - 1);
+    c.img_height = 16'(height - 1);
     // Target in composition coordinates
     c.target.left = 16'($urandom_range(0, width - 1));
     c.target.right = 16'($urandom_range(c.target.left + 1, width));
@@ -485,7 +489,7 @@ module tb_afl_out_color;
     c.target.bottom = 16'($urandom_range(c.target.top + 1, height));
     bpp = bytes_per_pixel(c.fmt.pixel_format);
     c.plane_addr[0] = 64'(32 * $urandom_range(1, 4096)) + 64'h1_0000_0000;
-    c.plane_pitch[0] = 32 * (((c.img_width + 1) * bpp + 31) / 32 + $urandom_range(0, 3));
+    c.plane_pitch[0] = 32 * (((memory_last_x(c) + 1) * bpp + 31) / 32 + $urandom_range(0, 3));
     return c;
   endfunction
 
@@ -547,13 +551,8 @@ module tb_afl_out_color;
     c.ctrl.wr_disable = $urandom_range(0, 23) == 0;
     width = $urandom_range(4, MaxWidth);
     height = $urandom_range(4, MaxHeight);
-    if (c.ctrl.transpose) begin
-      c.img_width  = 16'(height - 1);
-      c.img_height = 16'(width - 1);
-    end else begin
-      c.img_width  = 16'(width - 1);
-      c.img_height = 16'(height - 1);
-    end
+    c.img_width = 16'(width - 1);
+    c.img_height = 16'(height - 1);
     c.target.left = 16'($urandom_range(0, width - 1));
     c.target.right = 16'($urandom_range(c.target.left + 1, width));
     c.target.top = 16'($urandom_range(0, height - 1));
@@ -563,8 +562,8 @@ module tb_afl_out_color;
     end
 
     // Even corners in memory coordinates
-    x_parity = c.ctrl.flip_x ? (c.img_width + 1) % 2 : 0;
-    y_parity = c.ctrl.flip_y ? (c.img_height + 1) % 2 : 0;
+    x_parity = c.ctrl.flip_x ? (memory_last_x(c) + 1) % 2 : 0;
+    y_parity = c.ctrl.flip_y ? (memory_last_y(c) + 1) % 2 : 0;
     if (f.sub_x) begin
       if (c.ctrl.transpose) even_edges(c.target.top, c.target.bottom, height, x_parity);
       else even_edges(c.target.left, c.target.right, width, x_parity);
@@ -578,7 +577,7 @@ module tb_afl_out_color;
     for (int p = 0; p < 3; p++) begin
       int unsigned columns;
       int unsigned bytes_log2;
-      columns = p > 0 && f.sub_x ? (c.img_width + 2) / 2 : c.img_width + 1;
+      columns = p > 0 && f.sub_x ? (memory_last_x(c) + 2) / 2 : memory_last_x(c) + 1;
       bytes_log2 = p == 0 ? f.luma_bytes_log2 : f.chroma_bytes_log2;
       c.plane_addr[p] = 64'h1_0000_0000 + 64'(p) * 64'h1000_0000 +
           64'(32 * $urandom_range(0, 4096));
@@ -709,8 +708,8 @@ module tb_afl_out_color;
         c.ctrl.flip_x = 1'b1;
         c.ctrl.flip_y = 1'b0;
         c.ctrl.wr_disable = 1'b0;
-        c.img_width = job == Jobs ? 16'd191 : 16'd63;
-        c.img_height = job == Jobs ? 16'd63 : 16'd191;
+        c.img_width = 16'd191;
+        c.img_height = 16'd63;
         c.target = '{left: 16'd2, right: 16'd190, top: 16'd0, bottom: 16'd64};
         for (int p = 0; p < 3; p++) c.plane_pitch[p] = 32 * 16;
       end
