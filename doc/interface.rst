@@ -1090,17 +1090,17 @@ mapping unpack uses, so the RGB to YUV matrix belongs to the output color
 stages (usually OCSC1). Alpha is not written, and the bits of a 16-bit sample
 that do not hold the value are written as zero.
 
-The output image is W x H pixels in memory, W = ``OutImgWidth`` + 1 and
-H = ``OutImgHeight`` + 1. The composition pixel (x, y) is written at memory
-column and row (mx, my): ``OutTranspose`` swaps x and y, then ``OutFlipX``
-replaces mx by W - 1 - mx and ``OutFlipY`` replaces my by H - 1 - my. Chroma
-pairs, siting and the corner rule below are all in memory coordinates. The
-composition is therefore H x W with ``OutTranspose``, and the target and the
-destination rectangles must lie inside it (TARGET_RECT, DEST_RECT). The
+The output image is W x H pixels in composition coordinates, like the
+target, with W = ``OutImgWidth`` + 1 and H = ``OutImgHeight`` + 1. In memory
+it is Wm x Hm, which is W x H, or H x W with ``OutTranspose``. The
+composition pixel (x, y) is written at memory column and row (mx, my):
+``OutTranspose`` swaps x and y, then ``OutFlipX`` replaces mx by Wm - 1 - mx
+and ``OutFlipY`` replaces my by Hm - 1 - my. Chroma pairs, siting, plane
+sizes, pitches and the corner rule below are all in memory coordinates. The
 sample (or chroma pair) in column c and row r of plane p starts at byte
 ``OutPlane<p>Addr + r OutPlane<p>Pitch + c b``, with b as for sources, and
-the chroma planes hold W x H, ceil(W / 2) x H or ceil(W / 2) x ceil(H / 2)
-samples for 4:4:4, 4:2:2 and 4:2:0.
+the chroma planes hold Wm x Hm, ceil(Wm / 2) x Hm or ceil(Wm / 2) x
+ceil(Hm / 2) samples for 4:4:4, 4:2:2 and 4:2:0.
 
 Every component is first quantized to the format's depth n (8, 10, 12 or 16)
 at its own pixel, as "Alpha fill and output" describes. Chroma is then
@@ -1135,23 +1135,25 @@ A chroma pair never straddles the edge of the target, the sub-frame or a
 tile. The check (ODD_CORNER) therefore requires, on every subsampled memory
 axis, that both edges of the target, and of the sub-frame when
 ``SubFrameEn`` is set, fall on even memory positions. An edge e that is
-flipped on its way to memory lies at N - e, N being W for the x axis and H
-for y, so there e must have the parity of N; an edge that is not flipped
+flipped on its way to memory lies at N - e, N being Wm for the x axis and
+Hm for y, so there e must have the parity of N; an edge that is not flipped
 must be even. The memory x axis takes the target's left and right edges, or
 its top and bottom with ``OutTranspose`` (and the memory y axis the other
-two). For example, a 4:2:2 output with ``OutFlipX`` and W = 101 needs odd
+two). For example, a 4:2:2 output with ``OutFlipX`` and Wm = 101 needs odd
 left and right edges: the target from 1 to 101 covers memory columns 0 to
-99.
+99. With an odd Wm a subsampled output never writes the last memory column,
+nor, for 4:2:0 with an odd Hm, the last memory row, although the chroma
+planes have room for them.
 
 A YUV output uses the padded sizes ``OutLumaSfcWPad`` and ``OutLumaSfcHPad``
 for plane 0 and ``OutChromaSfcWPad`` and ``OutChromaSfcHPad`` for planes 1
 and 2, in samples minus one. The image must fit them (IMAGE_SIZE):
-W - 1 and H - 1 at most the luma padding, and the chroma size minus one
-(W - 1 or floor((W - 1) / 2), H - 1 or floor((H - 1) / 2)) at most the
+Wm - 1 and Hm - 1 at most the luma padding, and the chroma size minus one
+(Wm - 1 or floor((Wm - 1) / 2), Hm - 1 or floor((Hm - 1) / 2)) at most the
 chroma padding. Every plane the format uses needs an address and a pitch that
 are multiples of 32 bytes and a pitch that holds a padded row, (padding + 1) b
-bytes (ALIGNMENT). The RGB and FP16 formats do not use the padded sizes; their
-pitch must hold W pixels. DESTINATION alpha fill with a YUV output gives
+bytes (ALIGNMENT). The RGB and FP16 formats do not use the padded sizes, and
+their pitch must hold Wm pixels. DESTINATION alpha fill with a YUV output gives
 ALPHA_FILL.
 
 Output color
