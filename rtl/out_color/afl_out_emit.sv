@@ -1,13 +1,13 @@
 // Segment emitter. Each plane keeps a held word: every word piece of a quad
 // goes into it, and the held word is sent once a piece for another word
 // arrives, so a row of quads that straddle words still leaves at one segment
-// per clock and plane. Two pieces can be taken in one cycle when the first
-// merges into the held word. The planes work on the same quad independently
-// and the quad is taken once every plane is done with it. Their segments
-// meet in a round robin that holds its choice while the write DMA waits. At
-// a tile's end every held word is flushed, and the tile counts as drained
-// when the last segment of each plane is accepted, or at once for a plane
-// that wrote nothing.
+// per clock and plane. Both pieces of a run are taken in one cycle, because
+// the first either merges into the held word or is complete. The planes
+// work on the same quad independently and the quad is taken once every
+// plane is done with it. Their segments meet in a round robin that holds its
+// choice while the write DMA waits. At a tile's end every held word is
+// flushed, and the tile counts as drained when the last segment of each
+// plane is accepted, or at once for a plane that wrote nothing.
 module afl_out_emit
   import afl_pkg::*;
   import afl_out_pkg::*;
@@ -26,6 +26,8 @@ module afl_out_emit
 );
 
   localparam int unsigned CountW = 3;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
 
   typedef struct packed {
     afl_wr_seg_t seg;
@@ -72,23 +74,41 @@ module afl_out_emit
   logic [PLANES-1:0] plane_drained;
 
   for (genvar p = 0; p < PLANES; p++) begin : g_plane
-    // Output buffer
-    logic push;
+    // Output queue, two in and one out
+    logic [1:0] push_count;
     logic push_ready;
-    out_entry_t push_entry;
+    out_entry_t [1:0] push_entry;
+    out_entry_t queue_q[QueueDepth];
+    logic [QueuePtrW-1:0] write_ptr_q;
+    logic [QueuePtrW-1:0] read_ptr_q;
+    logic [QueuePtrW:0] count_q;
+    logic pop;
 
-    afl_skid #(
-        .WIDTH($bits(out_entry_t))
-    ) u_out_skid (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (push),
-        .in_ready (push_ready),
-        .in_data  (push_entry),
-        .out_valid(out_valid[p]),
-        .out_ready(out_ready[p]),
-        .out_data (out_entry[p])
-    );
+    assign push_ready = count_q <= (QueuePtrW + 1)'(QueueDepth - 2);
+    assign pop = out_valid[p] && out_ready[p];
+    assign out_valid[p] = count_q != '0;
+    assign out_entry[p] = queue_q[read_ptr_q];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_ptr_q <= '0;
+        read_ptr_q <= '0;
+        count_q <= '0;
+      end else begin
+        write_ptr_q <= write_ptr_q + QueuePtrW'(push_count);
+        read_ptr_q <= read_ptr_q + QueuePtrW'(pop);
+        count_q <= count_q + (QueuePtrW + 1)'(push_count) - (QueuePtrW + 1)'(pop);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push_count != '0) begin
+        queue_q[write_ptr_q] <= push_entry[0];
+      end
+      if (push_count == 2'd2) begin
+        queue_q[write_ptr_q+1'b1] <= push_entry[1];
+      end
+    end
 
     // Held word
     logic held_valid_q;
@@ -143,19 +163,25 @@ module afl_out_emit
       end
     end
 
-    // Step
+    // Step. The first word of a run that starts a new word is complete at
+    // once, because the run moves away from it, so it leaves together with
+    // the held word and the run's second word becomes the held one.
     logic working;
     logic send_held;
     logic send_merged;
+    logic send_first;
     logic stall;
     logic drained_now;
     logic [PIECES-1:0] left_next;
+    out_entry_t held_entry;
+    out_entry_t first_entry;
 
     assign working = item_valid && !taken_q[p] && !flush_q;
     assign send_merged = working && first_found && match && second_found;
+    assign send_first = working && first_found && !match && second_found && item[p].run;
     assign send_held = (working && first_found && !match && held_valid_q) ||
         (flush_q && held_valid_q);
-    assign stall = (send_merged || send_held) && !push_ready;
+    assign stall = (send_merged || send_held || send_first) && !push_ready;
     assign drained_now = flush_q && !held_valid_q && !out_valid[p];
 
     always_comb begin
@@ -163,23 +189,33 @@ module afl_out_emit
       if (first_found) begin
         left_next[first] = 1'b0;
       end
-      if (send_merged) begin
+      if (send_merged || send_first) begin
         left_next[second] = 1'b0;
       end
     end
 
     assign done[p] = working && !stall && left_next == '0;
-    assign push = (send_merged || send_held) && push_ready;
 
     always_comb begin
-      push_entry.seg.fence = 1'b0;
-      push_entry.seg.addr  = {held_addr_q, WORD_OFFSET_W'(0)};
-      push_entry.seg.data  = held_data_q;
-      push_entry.seg.strb  = held_strb_q;
-      push_entry.tile_last = flush_q;
-      if (send_merged) begin
-        push_entry.seg.data = merged_data;
-        push_entry.seg.strb = merged_strb;
+      held_entry.seg.fence = 1'b0;
+      held_entry.seg.addr = {held_addr_q, WORD_OFFSET_W'(0)};
+      held_entry.seg.data = send_merged ? merged_data : held_data_q;
+      held_entry.seg.strb = send_merged ? merged_strb : held_strb_q;
+      held_entry.tile_last = flush_q;
+      first_entry.seg.fence = 1'b0;
+      first_entry.seg.addr = {item[p].addr[first], WORD_OFFSET_W'(0)};
+      first_entry.seg.data = first_data;
+      first_entry.seg.strb = item[p].strb[first];
+      first_entry.tile_last = 1'b0;
+      push_count = '0;
+      push_entry = {first_entry, held_entry};
+      if (!stall) begin
+        if (send_merged || send_held) begin
+          push_count = send_first ? 2'd2 : 2'd1;
+        end else if (send_first) begin
+          push_count = 2'd1;
+          push_entry[0] = first_entry;
+        end
       end
     end
 
@@ -209,7 +245,7 @@ module afl_out_emit
     // Held word contents
     always_ff @(posedge clk) begin
       if (working && !stall && first_found) begin
-        if (send_merged) begin
+        if (send_merged || send_first) begin
           held_addr_q <= item[p].addr[second];
           held_data_q <= second_data;
           held_strb_q <= item[p].strb[second];
