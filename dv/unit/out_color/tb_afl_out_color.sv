@@ -7,6 +7,7 @@ module tb_afl_out_color;
   localparam int unsigned TimeoutCycles = 3_000_000;
   localparam int unsigned Jobs = 40;
   localparam int unsigned YuvJobs = 96;
+  localparam int unsigned YuvRateJobs = 48;
   localparam int unsigned MaxWidth = 200;
   localparam int unsigned MaxHeight = 90;
   localparam logic [15:0] Fp16One = 16'h3C00;
@@ -688,7 +689,7 @@ module tb_afl_out_color;
     for (int job = 0; job < Jobs + YuvJobs; job++) begin
       c = job < Jobs ? random_cfg(job) : random_yuv_cfg(job - Jobs);
       // Full-rate job for the throughput check
-      full_rate = job == 0 || job == Jobs || job == Jobs + 1;
+      full_rate = job == 0 || (job >= Jobs && job < Jobs + YuvRateJobs);
       if (job == 0) begin
         c.fmt.pixel_format = FMT_A8R8G8B8;
         c.ctrl.transpose = 1'b0;
@@ -699,25 +700,22 @@ module tb_afl_out_color;
         c.target = '{left: 16'd3, right: 16'd189, top: 16'd0, bottom: 16'd64};
         c.plane_pitch[0] = 32 * 24;
       end
-      // Full-rate YUV jobs: three 16-bit planes, and 4:2:0 down columns
-      if (job == Jobs || job == Jobs + 1) begin
-        c.fmt.pixel_format = job == Jobs ? FMT_Y16_U16_V16_444 : FMT_Y8_UV8_420;
-        c.fmt.chroma_loc_h = 2'd1;
-        c.fmt.chroma_loc_v = 2'd1;
-        c.ctrl.transpose = job != Jobs;
+      // Every YUV format at full rate along rows and down columns
+      if (job >= Jobs && job < Jobs + YuvRateJobs) begin
+        c.ctrl.transpose = (job - Jobs) / 24;
         c.ctrl.flip_x = 1'b1;
-        c.ctrl.flip_y = 1'b0;
+        c.ctrl.flip_y = (job - Jobs) / 2 % 2;
         c.ctrl.wr_disable = 1'b0;
         c.img_width = 16'd191;
         c.img_height = 16'd63;
-        c.target = '{left: 16'd2, right: 16'd190, top: 16'd0, bottom: 16'd64};
-        for (int p = 0; p < 3; p++) c.plane_pitch[p] = 32 * 16;
+        c.target = '{left: 16'd2, right: 16'd190, top: 16'd2, bottom: 16'd62};
+        for (int p = 0; p < 3; p++) c.plane_pitch[p] = 32 * 24;
       end
       expected_bytes.delete();
       written.delete();
       @(negedge clk);
       cfg.cfg.out = c;
-      cfg.cfg.tnr.ctrl.enable = job % 7 == 3;
+      cfg.cfg.tnr.ctrl.enable = !full_rate && job % 7 == 3;
       repeat (4) @(negedge clk);
       build_job(c);
       tiles_drained = 0;
