@@ -623,17 +623,29 @@ the target's edges need nothing more.
 
 The write side keeps up with two or three planes because ``afl_out_emit``
 keeps one held word per plane. Each plane merges its runs into its own word
-and sends it when the next run moves on, into its own two-entry buffer, and
-a round robin passes the planes' segments to the single write client. A quad
-is taken once every plane has finished with it. A plane writes at most 16
-bytes per quad (4:4:4 pairs at 16 bits in the large build), so the three
-planes together send well under one segment per clock, and the extra cycle
-a plane needs at the start of a row overlaps with the other planes. The unit
-testbench drains 3,008 quads at full rate in 3,057 cycles for planar 4:4:4 at
-16 bits with ``OutFlipX``, and in 3,056 cycles for 8-bit 4:2:0 transposed,
-against 3,055 for A8R8G8B8. ``tile_drained`` is raised once every plane has
-drained the tile, counted per plane because a plane can finish a small tile
-before another plane has sent the last segment of the tile before.
+and sends it when the next run moves on, and a round robin passes the
+planes' segments to the single write client. A run that starts a new word
+finishes that word at once, because the row moves away from it, so it leaves
+in the same cycle as the held word it displaces. Each plane's queue (four
+entries) takes two segments a clock, so a plane never needs a second cycle
+for a quad. A quad is taken once every plane has finished with
+it. ``tile_drained`` is raised once every plane has drained the tile, counted
+per plane because a plane can finish a small tile before another plane has
+sent the last segment of the tile before.
+
+The limit is the write client, which takes one 32-byte segment a clock. A
+plane writes at most 16 bytes per quad (4:4:4 pairs at 16 bits in the large
+build), so long rows stay well below it, but every row of a tile ends in
+partial words. The unit testbench drains every YUV format at full rate on a
+192x64 image with the target from (2, 2) to (190, 62) and ``OutFlipX``
+(``OutFlipY`` on every other format), once along rows and once down columns.
+Every run takes the quads plus the pipeline's 48 or 49 cycles (2,868 or
+2,869 for 2,820 quads in the large build, 5,689 for 5,640 in the small one),
+except planar 4:4:4 at 10, 12 and 16 bits down columns in
+the large build, which takes 3,051 cycles. There a memory row of a tile is
+30 or 28 pixels, which spans three words in each of the three planes, nine
+segments for about eight quads. With rows that start on a 16-pixel boundary
+the same formats keep the drain rate.
 
 TNR
 ---
