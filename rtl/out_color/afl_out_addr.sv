@@ -56,6 +56,7 @@ module afl_out_addr
   logic signed [XW-1:0] pair_x;
   logic signed [XW-1:0] pair_x_q;
   afl_coord_t out_y_q;
+  afl_coord_t chroma_y_q;
   logic run_q1;
   logic reverse_q1;
 
@@ -84,6 +85,7 @@ module afl_out_addr
       first_x_q <= first_x;
       pair_x_q <= pair_x;
       out_y_q <= out_y;
+      chroma_y_q <= sub_y ? out_y >> 1 : out_y;
       run_q1 <= lanes_along_x;
       reverse_q1 <= falling;
     end
@@ -95,12 +97,10 @@ module afl_out_addr
   logic [PLANES-1:0][ADDR_W-1:0] column_bytes;
   logic [PLANES-1:0][ADDR_W-1:0] column_base_q;
   logic signed [XW-1:0] chroma_x;
-  afl_coord_t chroma_y;
   logic run_q2;
   logic reverse_q2;
 
   assign chroma_x = sub_x ? pair_x_q >>> 1 : first_x_q;
-  assign chroma_y = sub_y ? out_y_q >> 1 : out_y_q;
 
   always_comb begin
     column_bytes[0] = ADDR_W'(first_x_q) << luma_bytes_log2;
@@ -113,7 +113,7 @@ module afl_out_addr
     if (en) begin
       for (int p = 0; p < PLANES; p++) begin
         afl_coord_t row;
-        row = p == 0 ? out_y_q : chroma_y;
+        row = p == 0 ? out_y_q : chroma_y_q;
         row_low_q[p] <= row * pitch[p][15:0];
         row_high_q[p] <= row * pitch[p][31:16];
         column_base_q[p] <= base[p] + column_bytes[p];
