@@ -221,8 +221,6 @@ Checks in detail:
   as "Sparse mesh" states.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
   mode are not available.
-* The 10-tap filters are not built in this version: a slot with
-  ``FilterLengthX`` or ``FilterLengthY`` 3 gives FEATURE.
 
 Running, completion and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -691,8 +689,8 @@ with cx the horizontal coefficients of the phase. The vertical pass then gives
 T(cy, h_0 .. h_{N-1}). An axis with a 1-tap filter does no arithmetic: its
 pass passes the one tap unchanged, so a 1-tap by 1-tap slot outputs the source
 pixel exactly. The h_j are 20-bit words of the same kind as the source
-(a saturated code, or FP16 rounded once), which is the strip buffer's format,
-so the horizontal pass rounds once and the vertical pass rounds once.
+(a saturated code, or FP16 rounded once), so the horizontal pass rounds once
+and the vertical pass rounds once.
 
 **LDC mode (1).** Warp passes filter each pixel with 4x4 taps, the block
 that "Warp footprints" places around the source position, with the phases
@@ -1419,7 +1417,13 @@ of the image (rows 0 to H - 1, words holding columns 0 to W - 1) and words of
 the apron scratch surface. The TNR frame and apron writes go through the write
 DMA's TNR client and the alpha surface through its alpha client, arbitrated
 with the output client by the weights ``WeightOut``, ``WeightTnr`` and
-``WeightAlpha``. TNR writes each byte of the TNR frame and alpha surface
+``WeightAlpha``. The write DMA sends one burst at a time to the AW channel
+and picks it from the clients that have a burst ready, in the order output,
+TNR, alpha. A client keeps the grant for up to weight + 1 bursts in a row
+(1 to 8) while it has bursts ready; then the next ready client after it in
+that order, wrapping around, takes over. A client with no burst ready is
+passed over at once. The weights change the shares of the write channel
+under contention, never a result. TNR writes each byte of the TNR frame and alpha surface
 exactly once; pixels outside the image are never written. The order of
 writes across the output, TNR frame, alpha and apron surfaces is free. The
 surfaces of one job must not overlap one another or any source, and the
