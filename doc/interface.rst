@@ -1135,7 +1135,9 @@ axis, that both edges of the target, and of the sub-frame when
 ``SubFrameEn`` is set, fall on even memory positions. An edge e that is
 flipped on its way to memory lies at N - e, N being Wm for the x axis and
 Hm for y, so there e must have the parity of N; an edge that is not flipped
-must be even. The memory x axis takes the target's left and right edges, or
+must be even. Tile edges then fall on even memory positions as well, because
+the tile grid starts at the target's corner. The memory x axis takes the
+target's left and right edges, or
 its top and bottom with ``OutTranspose`` (and the memory y axis the other
 two). For example, a 4:2:2 output with ``OutFlipX`` and Wm = 101 needs odd
 left and right edges: the target from 1 to 101 covers memory columns 0 to
