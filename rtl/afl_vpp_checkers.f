@@ -14,6 +14,7 @@ rtl/resampler/afl_resampler_chk.sv
 rtl/in_color/afl_in_color_chk.sv
 rtl/blender/afl_blender_chk.sv
 rtl/out_color/afl_out_color_chk.sv
+rtl/out_color/afl_out_chroma_chk.sv
 rtl/tnr/afl_tnr_chk.sv
 rtl/wr_dma/afl_wr_dma_chk.sv
 rtl/common/afl_common_bind.sv

@@ -10,6 +10,10 @@ module afl_out_chroma
   import afl_out_pkg::*;
 (
     input logic clk,
+    // Read only by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic en,
     // Job settings
     input logic sub_x,

@@ -369,6 +369,7 @@ module afl_out_color
 
   afl_out_chroma u_chroma (
       .clk          (clk),
+      .rst_n        (rst_n),
       .en           (en),
       .sub_x        (fmt_q.sub_x),
       .sub_y        (fmt_q.sub_y),

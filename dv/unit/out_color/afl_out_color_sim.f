@@ -37,4 +37,5 @@ rtl/out_color/afl_out_emit.sv
 rtl/out_color/afl_out_clamp.sv
 rtl/out_color/afl_out_color.sv
 rtl/out_color/afl_out_color_chk.sv
+rtl/out_color/afl_out_chroma_chk.sv
 rtl/out_color/afl_out_color_bind.sv
