@@ -607,6 +607,66 @@ addresses, ``afl_out_pack`` packs bytes and strobes, and ``afl_out_emit``
 merges lanes into 32-byte word segments for the write DMA and pulses
 ``tile_drained`` once per tile.
 
+YUV outputs
+~~~~~~~~~~~
+
+A YUV output is quantized like the RGB formats, one code per component at
+every pixel, and the chroma is then downsampled by ``afl_out_chroma`` in two
+stages between the quantizer and the packer. We rely on the drain order
+there: every quad is a run along one memory row (row quads, or column quads
+when transposed), and the rows of a tile come one after another. A horizontal
+pair is therefore two neighbouring lanes, or the last lane of the quad before
+and lane 0 of this one, which a one-sample carry covers. Which lanes open a
+pair follows from the parity of the quad's first coordinate along the row,
+flipped when ``OutFlipX`` meets an odd image width. The first stage forms the
+pair's sum for siting 1 or picks the sited sample, and keeps one result per
+pair, in the lane that closes it.
+
+For 4:2:0 the first row of a pair writes its horizontal results into a row
+store (``afl_ram_1r1w``, 16 x 68 bits in the large build and 32 x 34 in the
+small one, so flops) at the quad's place in the row, which is the quad's
+coordinate divided by PPC, modulo 64 / PPC. Both rows of a pair cover the
+same columns of the same tile, so the second row finds its partner at the
+same place. It reads the store as it enters the first stage while the quad
+ahead may be writing the same entry, and that write is forwarded. The second
+stage adds the two rows, or picks one, and rounds once. First rows leave
+with no chroma.
+
+``afl_out_addr`` computes the start of the run in each plane: plane 0 at the
+quad's first memory column, the chroma planes at the chroma column of the
+first pair closed in the quad and at the chroma row, each with its own two
+16x16 row products. ``afl_out_pack`` lays out each plane's elements (luma
+samples, U and V pairs or single samples) and rotates each run into at most
+two words, as for the RGB formats. The strobes come from the lanes for
+plane 0 and from the closed pairs for the chroma planes, so partial words at
+the target's edges need nothing more.
+
+The write side keeps up with two or three planes because ``afl_out_emit``
+keeps one held word per plane. Each plane merges its runs into its own word
+and sends it when the next run moves on, and a round robin passes the
+planes' segments to the single write client. A run that starts a new word
+finishes that word at once, because the row moves away from it, so it leaves
+in the same cycle as the held word it displaces. Each plane's queue (four
+entries) takes two segments a clock, so a plane never needs a second cycle
+for a quad. A quad is taken once every plane has finished with
+it. ``tile_drained`` is raised once every plane has drained the tile, counted
+per plane because a plane can finish a small tile before another plane has
+sent the last segment of the tile before.
+
+The limit is the write client, which takes one 32-byte segment a clock. A
+plane writes at most 16 bytes per quad (4:4:4 pairs at 16 bits in the large
+build), so long rows stay well below it, but every row of a tile ends in
+partial words. The unit testbench drains every YUV format at full rate on a
+192x64 image with the target from (2, 2) to (190, 62) and ``OutFlipX``
+(``OutFlipY`` on every other format), once along rows and once down columns.
+Every run takes the quads plus the pipeline's 48 or 49 cycles (2,868 or
+2,869 for 2,820 quads in the large build, 5,689 for 5,640 in the small one),
+except planar 4:4:4 at 10, 12 and 16 bits down columns in
+the large build, which takes 3,051 cycles. There a memory row of a tile is
+30 or 28 pixels, which spans three words in each of the three planes, nine
+segments for about eight quads. With rows that start on a 16-pixel boundary
+the same formats keep the drain rate.
+
 TNR
 ---
 
