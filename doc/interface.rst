@@ -1072,13 +1072,36 @@ alpha. Colors are the results of the output color stage that ``OutgSrcSel``
 selects (see "Output color").
 
 For an n-bit fixed-point component the formatter takes an FP16 value v (NaN
-gives 0), clamps it to [0, 1] and computes code = round(v (2^n - 1)) exactly
+gives 0), clamps it to [0, 1] and rounds q = v (2^n - 1), computed exactly,
 with ``OutGRoundMode``: 0 truncates, 1 rounds half away from zero, 2 rounds
-half to even. A code c is clamped to [0, 65535] and gives
-code = round(c (2^n - 1) / 65535) with the same modes; this quotient is never
-a tie for n = 2, 8 or 10, so modes 1 and 2 agree there. Alpha is always FP16
-at the formatter. FP16 outputs store the FP16 values after
-``OutGFp16HandleMode``.
+half to even and 3 rounds stochastically. A code c is clamped to [0, 65535]
+and gives q = c (2^n - 1) / 65535 with the same modes. This quotient is never
+a tie because 65535 is odd, so modes 1 and 2 agree on codes. Alpha is always
+FP16 at the formatter. FP16 outputs store the FP16 values after
+``OutGFp16HandleMode`` and are not rounded.
+
+Stochastic rounding gives code = floor(q + r / 65536), computed exactly, so
+the code never exceeds 2^n - 1. The noise r is a 16-bit hash of the seed
+S = ``OutGRandomSeed``, the pixel's image coordinates (x, y) in memory order,
+after output flip and transpose (the coordinates that address it in plane
+0), and the component index c: 0 for R or V, 1 for G or Y, 2 for B or U and
+3 for alpha. The hash works on a 32-bit word h, with logical shifts and
+arithmetic modulo 2^32:
+
+.. code-block:: text
+
+   h = {x[13:0], y[13:0], c[1:0], 2'b00} ^ {S, S}
+   three times:
+     h = h ^ (h << 13)
+     h = h ^ (h >> 17)
+     h = h ^ (h << 5)
+     h = h + 0x9E3779B9
+   r = h[31:16]
+
+For example, S = 0 at (0, 0) gives r = 0x2DC7 for R, and S = 0x1234 at
+(5, 7) gives r = 0xA1C8 for G. Every component of a pixel takes its own r,
+alpha included. Chroma samples of a YUV output are rounded on the luma grid,
+with the coordinates of the luma pixel they come from, before downsampling.
 
 Output color
 ~~~~~~~~~~~~
