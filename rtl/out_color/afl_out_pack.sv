@@ -74,7 +74,9 @@ module afl_out_pack
           alpha_bytes = 8'h01;
         end
         FMT_A2R10G10B10: begin
-          pixel[k].data[31:0] = {code[k][A][1:0], code[k][R], code[k][G], code[k][B]};
+          pixel[k].data[31:0] = {
+            code[k][A][1:0], code[k][R][9:0], code[k][G][9:0], code[k][B][9:0]
+          };
         end
         FMT_FP16_RGBA: begin
           pixel[k].data = {fp16[k][A], fp16[k][B], fp16[k][G], fp16[k][R]};

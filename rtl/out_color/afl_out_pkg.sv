@@ -8,6 +8,8 @@ package afl_out_pkg;
   localparam int unsigned OCSC1_LATENCY = 5;
   localparam int unsigned HUB_LATENCY = 1;
   localparam int unsigned QUANT_LATENCY = 3;
+  localparam int unsigned DITHER_LATENCY = 4;
+  localparam int unsigned DITHER_COORD_W = 14;
   localparam int unsigned PACK_LATENCY = 2;
   localparam int unsigned COLOR_LATENCY = OCSC0_LATENCY + OETF_LATENCY + OCSC1_LATENCY;
   localparam int unsigned PIPE_LATENCY = COLOR_LATENCY + HUB_LATENCY + QUANT_LATENCY + PACK_LATENCY;
@@ -16,16 +18,18 @@ package afl_out_pkg;
   localparam int unsigned WORD_ADDR_W = ADDR_W - WORD_OFFSET_W;
   localparam int unsigned PIECES = PPC;
   localparam int unsigned PIXEL_BYTES_MAX = 8;
-  localparam int unsigned CODE_W = 10;
+  localparam int unsigned CODE_W = 16;
   localparam int unsigned ALPHA = 3;
 
   typedef logic [PPC-1:0][2:0][COMP_W-1:0] afl_out_rgb_t;
 
   // Fixed-point depths of the formatter
-  typedef enum logic [1:0] {
-    DEPTH_8  = 2'd0,
-    DEPTH_10 = 2'd1,
-    DEPTH_2  = 2'd2
+  typedef enum logic [2:0] {
+    DEPTH_8  = 3'd0,
+    DEPTH_10 = 3'd1,
+    DEPTH_2  = 3'd2,
+    DEPTH_12 = 3'd3,
+    DEPTH_16 = 3'd4
   } afl_out_depth_e;
 
   // One formatted quad, split into word pieces in write order. Pieces of a

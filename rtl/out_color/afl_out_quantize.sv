@@ -1,8 +1,10 @@
-// FP16 to an n-bit code, code = round(v (2^n - 1)) for v clamped to [0, 1].
-// We write v as M / 2^24 with M an integer up to 2^24, so the product is the
-// exact integer (M << n) - M, and the code and rounding remainder are its
-// upper and lower bits. The FP16 output path applies the special-value mode
-// alongside, with the same latency.
+// One component to an n-bit code, rounding q = v (2^n - 1) for an FP16 value
+// v clamped to [0, 1], or q = c (2^n - 1) / 65535 for a U0.16 code c. We
+// write v as M / 2^24 with M an integer up to 2^24, so q is the exact integer
+// M (2^n - 1) over 2^24. A code gives its quotient and remainder by 65535
+// instead, and we place the remainder where the FP16 path keeps its upper
+// fraction bits, so one rounding stage serves both. The FP16 output path
+// applies the special-value mode alongside, with the same latency.
 module afl_out_quantize
   import afl_pkg::*;
   import afl_out_pkg::*;
@@ -14,6 +16,7 @@ module afl_out_quantize
     input  afl_out_depth_e              depth,
     input  afl_round_e                  round_mode,
     input  afl_fp16_mode_e              fp16_mode,
+    input  logic           [      15:0] noise,       // two clocks after value
     output afl_fp16_warn_t              warn,        // after the first stage
     output logic           [CODE_W-1:0] code,
     output logic           [FP16_W-1:0] fp16_out
@@ -21,13 +24,22 @@ module afl_out_quantize
 
   localparam int unsigned ScaleW = 25;  // M, 0 to 2^24
   localparam int unsigned FracW = 24;
-  // The product stays below 2^34, so the shift may wrap: the difference is
-  // exact modulo 2^34.
+  localparam int unsigned OperandW = 32;
   localparam int unsigned ProductW = FracW + CODE_W;
   localparam logic [ScaleW-1:0] ScaleOne = ScaleW'(1) << FracW;
   localparam logic [14:0] MagnitudeOne = 15'h3C00;
   localparam logic [FP16_W-1:0] Fp16Max = 16'h7BFF;
   localparam logic [FP16_W-1:0] Fp16Min = 16'hFBFF;
+
+  function automatic logic [4:0] depth_bits(input afl_out_depth_e setting);
+    case (setting)
+      DEPTH_2:  return 5'd2;
+      DEPTH_10: return 5'd10;
+      DEPTH_12: return 5'd12;
+      DEPTH_16: return 5'd16;
+      default:  return 5'd8;
+    endcase
+  endfunction
 
   // Classify
   logic sign;
@@ -79,27 +91,14 @@ module afl_out_quantize
     end
   end
 
-  // Codes: q2 = floor(2 c (2^n - 1) / 65535), exact for these widths. No code
-  // gives a tie, so the half bit alone decides both rounding modes.
-  logic [CODE_W+1:0] doubled;
-  logic [27:0] twice_product;
+  // Code times 2^n - 1, below 2^32
+  logic [OperandW-1:0] code_product;
 
-  always_comb begin
-    case (depth)
-      DEPTH_10: twice_product = (28'(value) << 11) - (28'(value) << 1);
-      DEPTH_2:  twice_product = (28'(value) << 3) - (28'(value) << 1);
-      default:  twice_product = (28'(value) << 9) - (28'(value) << 1);
-    endcase
-    doubled = (CODE_W + 2)'((twice_product + (twice_product >> 16) + 28'd1) >> 16);
-  end
+  assign code_product = (OperandW'(value) << depth_bits(depth)) - OperandW'(value);
 
   // Stage 1
-  logic [ScaleW-1:0] scale_q;
+  logic [OperandW-1:0] operand_q;
   logic fixed_q;
-  // Twice a 10-bit code is below 2^11.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CODE_W+1:0] doubled_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   afl_out_depth_e depth_q;
   afl_round_e round_q;
   logic [FP16_W-1:0] fp16_q1;
@@ -107,9 +106,8 @@ module afl_out_quantize
 
   always_ff @(posedge clk) begin
     if (en) begin
-      scale_q <= scale;
+      operand_q <= fixed ? code_product : OperandW'(scale);
       fixed_q <= fixed;
-      doubled_q <= doubled;
       depth_q <= depth;
       round_q <= round_mode;
       fp16_q1 <= fp16_handled;
@@ -121,45 +119,61 @@ module afl_out_quantize
 
   assign warn = warn_q;
 
-  // Stage 2: M (2^n - 1)
-  logic [ProductW-1:0] shifted;
+  // Stage 2: M (2^n - 1), or the quotient and remainder by 65535. With
+  // X = 65536 a + b, X / 65535 = a + (a + b) / 65535 and a + b stays below
+  // 2 x 65535, so at most one 65535 comes out of the sum.
+  logic [ProductW-1:0] fp16_product;
+  logic [15:0] upper;
+  logic [15:0] lower;
+  logic [15:0] sum;
+  logic [16:0] sum_plus_one;
+  logic carry;
+  logic [15:0] quotient;
+  logic [15:0] remainder;
   logic [ProductW-1:0] product_q;
   afl_round_e round_q2;
   logic [FP16_W-1:0] fp16_q2;
 
-  always_comb begin
-    case (depth_q)
-      DEPTH_10: shifted = ProductW'(scale_q) << 10;
-      DEPTH_2:  shifted = ProductW'(scale_q) << 2;
-      default:  shifted = ProductW'(scale_q) << 8;
-    endcase
-  end
+  assign fp16_product = (ProductW'(operand_q) << depth_bits(depth_q)) - ProductW'(operand_q);
+  assign upper = operand_q[31:16];
+  assign lower = operand_q[15:0];
+  assign sum = upper + lower;
+  assign sum_plus_one = 17'(upper) + 17'(lower) + 17'd1;
+  assign carry = sum_plus_one[16];
+  assign quotient = carry ? upper + 16'd1 : upper;
+  assign remainder = carry ? sum_plus_one[15:0] : sum;
 
+  // A remainder is never half of 65535, so the code path sets a low bit to
+  // make the half-to-even rule round every upper half up.
   always_ff @(posedge clk) begin
     if (en) begin
-      product_q <= fixed_q ? {doubled_q[CODE_W:1], doubled_q[0], {(FracW - 1) {doubled_q[0]}}} :
-          shifted - ProductW'(scale_q);
-      round_q2 <= round_q;
-      fp16_q2 <= fp16_q1;
+      product_q <= fixed_q ? {quotient, remainder, 8'h01} : fp16_product;
+      round_q2  <= round_q;
+      fp16_q2   <= fp16_q1;
     end
   end
 
   // Stage 3: round
   logic [CODE_W-1:0] floor_code;
+  logic [15:0] fraction;
   logic half;
   logic above_half;
+  logic dither_carry;
   logic round_up;
   logic [CODE_W-1:0] code_q;
   logic [FP16_W-1:0] fp16_q3;
+
   assign floor_code = product_q[FracW+:CODE_W];
+  assign fraction = product_q[FracW-1-:16];
   assign half = product_q[FracW-1];
   assign above_half = product_q[FracW-2:0] != '0;
+  assign dither_carry = 17'(fraction) + 17'(noise) >= 17'h10000;
 
-  // Stochastic rounding (3) is not built and truncates like mode 0.
   always_comb begin
     case (round_q2)
       ROUND_RHAFZ: round_up = half;
       ROUND_RHTE: round_up = half && (above_half || floor_code[0]);
+      ROUND_SR: round_up = dither_carry;
       default: round_up = 1'b0;
     endcase
   end
