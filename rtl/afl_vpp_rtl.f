@@ -111,6 +111,7 @@ rtl/out_color/afl_out_ocsc1.sv
 rtl/out_color/afl_out_oetf.sv
 rtl/out_color/afl_out_pack.sv
 rtl/out_color/afl_out_quantize.sv
+rtl/out_color/afl_out_dither.sv
 rtl/tnr/afl_tnr_rd_rows.sv
 rtl/tnr/afl_tnr_fetch.sv
 rtl/tnr/afl_tnr_intake.sv

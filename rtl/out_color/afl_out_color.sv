@@ -250,6 +250,45 @@ module afl_out_color
       .out_data (tap_data)
   );
 
+  // Stochastic rounding noise, taken from the OETF's position so that it
+  // meets the quantizer's rounding stage
+  localparam int unsigned DitherDelay = OCSC1_LATENCY + HUB_LATENCY + QUANT_LATENCY - 1 - DITHER_LATENCY;
+
+  logic [DITHER_COORD_W-1:0] dither_x;
+  logic [DITHER_COORD_W-1:0] dither_y;
+  logic dither_column;
+  logic [2*DITHER_COORD_W:0] dither_position;
+  logic [PPC-1:0][3:0][15:0] noise;
+
+  assign dither_position = {
+    oetf_item.pos.x[DITHER_COORD_W-1:0], oetf_item.pos.y[DITHER_COORD_W-1:0], oetf_item.pos.column
+  };
+
+  afl_out_delay #(
+      .WIDTH (2 * DITHER_COORD_W + 1),
+      .STAGES(DitherDelay)
+  ) u_dither_align (
+      .clk     (clk),
+      .en      (en),
+      .in_data (dither_position),
+      .out_data({dither_x, dither_y, dither_column})
+  );
+
+  afl_out_dither u_dither (
+      .clk      (clk),
+      .en       (en),
+      .transpose(out_cfg.ctrl.transpose),
+      .flip_x   (out_cfg.ctrl.flip_x),
+      .flip_y   (out_cfg.ctrl.flip_y),
+      .last_x   (out_cfg.img_width[DITHER_COORD_W-1:0]),
+      .last_y   (out_cfg.img_height[DITHER_COORD_W-1:0]),
+      .seed     (out_cfg.random_seed),
+      .x        (dither_x),
+      .y        (dither_y),
+      .column   (dither_column),
+      .noise    (noise)
+  );
+
   // Quantize
   afl_out_depth_e color_depth;
   afl_out_depth_e alpha_depth;
@@ -270,6 +309,7 @@ module afl_out_color
           .depth     (c == ALPHA ? alpha_depth : color_depth),
           .round_mode(out_cfg.ctrl.round_mode),
           .fp16_mode (out_cfg.ctrl.fp16_mode),
+          .noise     (noise[k][c]),
           .warn      (warn[k][c]),
           .code      (code[k][c]),
           .fp16_out  (fp16[k][c])

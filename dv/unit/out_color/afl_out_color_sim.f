@@ -30,6 +30,7 @@ rtl/out_color/afl_out_ocsc0.sv
 rtl/out_color/afl_out_oetf.sv
 rtl/out_color/afl_out_ocsc1.sv
 rtl/out_color/afl_out_quantize.sv
+rtl/out_color/afl_out_dither.sv
 rtl/out_color/afl_out_addr.sv
 rtl/out_color/afl_out_pack.sv
 rtl/out_color/afl_out_emit.sv
