@@ -57,8 +57,22 @@ module tb_afl_out_color;
   endfunction
 
   // round(v (2^n - 1)) of an FP16 value clamped to [0, 1]
+  // Stochastic rounding noise of memory coordinates (x, y) and component c
+  function automatic int unsigned noise(input logic [15:0] seed, input int unsigned x,
+                                        input int unsigned y, input int unsigned c);
+    logic [31:0] h;
+    h = {14'(x), 14'(y), 2'(c), 2'b00} ^ {seed, seed};
+    for (int round = 0; round < 3; round++) begin
+      h = h ^ (h << 13);
+      h = h ^ (h >> 17);
+      h = h ^ (h << 5);
+      h = h + 32'h9E3779B9;
+    end
+    return h[31:16];
+  endfunction
+
   function automatic int unsigned quantize(input logic [15:0] value, input int unsigned n,
-                                           input int unsigned round_mode);
+                                           input int unsigned round_mode, input int unsigned r = 0);
     int unsigned exponent;
     longint unsigned mantissa;
     longint unsigned numerator;  // v = numerator / 2^24
@@ -85,6 +99,7 @@ module tb_afl_out_color;
     case (round_mode)
       1: if (rest >= half) whole++;
       2: if (rest > half || (rest == half && whole % 2 == 1)) whole++;
+      3: if (rest + (longint'(r) << 8) >= (longint'(1) << 24)) whole++;
       default: ;
     endcase
     return int'(whole);
@@ -170,10 +185,10 @@ module tb_afl_out_color;
     keep = '1;
     bytes = '0;
     if (c.fmt.pixel_format == FMT_A2R10G10B10) begin
-      r = quantize(p.color[0], 10, rm);
-      g = quantize(p.color[1], 10, rm);
-      b = quantize(p.color[2], 10, rm);
-      a = quantize(alpha, 2, rm);
+      r = quantize(p.color[0], 10, rm, noise(c.random_seed, ox, oy, 0));
+      g = quantize(p.color[1], 10, rm, noise(c.random_seed, ox, oy, 1));
+      b = quantize(p.color[2], 10, rm, noise(c.random_seed, ox, oy, 2));
+      a = quantize(alpha, 2, rm, noise(c.random_seed, ox, oy, 3));
       bytes[31:0] = (a << 30) | (r << 20) | (g << 10) | b;
     end else if (c.fmt.pixel_format == FMT_FP16_RGBA) begin
       bytes = {
@@ -184,10 +199,10 @@ module tb_afl_out_color;
       };
       keep = c.alpha.fill_mode == ALPHA_FILL_DESTINATION ? 8'h3F : 8'hFF;
     end else begin
-      r = quantize(p.color[0], 8, rm);
-      g = quantize(p.color[1], 8, rm);
-      b = quantize(p.color[2], 8, rm);
-      a = quantize(alpha, 8, rm);
+      r = quantize(p.color[0], 8, rm, noise(c.random_seed, ox, oy, 0));
+      g = quantize(p.color[1], 8, rm, noise(c.random_seed, ox, oy, 1));
+      b = quantize(p.color[2], 8, rm, noise(c.random_seed, ox, oy, 2));
+      a = quantize(alpha, 8, rm, noise(c.random_seed, ox, oy, 3));
       case (c.fmt.pixel_format)
         FMT_A8R8G8B8: bytes[31:0] = {8'(a), 8'(r), 8'(g), 8'(b)};
         FMT_A8B8G8R8: bytes[31:0] = {8'(a), 8'(b), 8'(g), 8'(r)};
@@ -328,7 +343,8 @@ module tb_afl_out_color;
     if (c.fmt.pixel_format == FMT_A2R10G10B10 && c.alpha.fill_mode == ALPHA_FILL_DESTINATION) begin
       c.alpha.fill_mode = ALPHA_FILL_COMPOSITED;
     end
-    c.ctrl.round_mode = afl_round_e'($urandom_range(0, 2));
+    c.ctrl.round_mode = afl_round_e'($urandom_range(0, 3));
+    c.random_seed = 16'($urandom());
     c.ctrl.fp16_mode = afl_fp16_mode_e'($urandom_range(0, 2));
     c.ctrl.transpose = $urandom_range(0, 1);
     c.ctrl.flip_x = $urandom_range(0, 1);
