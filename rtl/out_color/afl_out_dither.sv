@@ -6,21 +6,24 @@
 module afl_out_dither
   import afl_pkg::*;
   import afl_out_pkg::*;
-(
-    input  logic                                 clk,
-    input  logic                                 en,
+#(
+    parameter int unsigned LANES      = PPC,
+    parameter int unsigned COMPONENTS = 4
+) (
+    input  logic                                            clk,
+    input  logic                                            en,
     // Job settings
-    input  logic                                 transpose,
-    input  logic                                 flip_x,
-    input  logic                                 flip_y,
-    input  logic [DITHER_COORD_W-1:0]            last_x,     // width minus 1, low bits
-    input  logic [DITHER_COORD_W-1:0]            last_y,
-    input  logic [              15:0]            seed,
+    input  logic                                            transpose,
+    input  logic                                            flip_x,
+    input  logic                                            flip_y,
+    input  logic [DITHER_COORD_W-1:0]                       last_x,     // width minus 1, low bits
+    input  logic [DITHER_COORD_W-1:0]                       last_y,
+    input  logic [              15:0]                       seed,
     // Quad, DITHER_LATENCY clocks ahead of the noise
-    input  logic [DITHER_COORD_W-1:0]            x,
-    input  logic [DITHER_COORD_W-1:0]            y,
-    input  logic                                 column,
-    output logic [           PPC-1:0][3:0][15:0] noise
+    input  logic [DITHER_COORD_W-1:0]                       x,
+    input  logic [DITHER_COORD_W-1:0]                       y,
+    input  logic                                            column,
+    output logic [         LANES-1:0][COMPONENTS-1:0][15:0] noise
 );
 
   localparam int unsigned HashW = 32;
@@ -40,12 +43,12 @@ module afl_out_dither
   endfunction
 
   // Stage 1: memory coordinates of every lane
-  hash_coord_t [PPC-1:0] lane_x_q;
-  hash_coord_t [PPC-1:0] lane_y_q;
+  hash_coord_t [LANES-1:0] lane_x_q;
+  hash_coord_t [LANES-1:0] lane_y_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      for (int k = 0; k < PPC; k++) begin
+      for (int k = 0; k < LANES; k++) begin
         hash_coord_t comp_x;
         hash_coord_t comp_y;
         hash_coord_t swapped_x;
@@ -61,12 +64,12 @@ module afl_out_dither
   end
 
   // Stages 2 to 4: seed, component and the rounds
-  logic [Rounds-1:0][PPC-1:0][3:0][HashW-1:0] hash_q;
+  logic [Rounds-1:0][LANES-1:0][COMPONENTS-1:0][HashW-1:0] hash_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      for (int k = 0; k < PPC; k++) begin
-        for (int c = 0; c < 4; c++) begin
+      for (int k = 0; k < LANES; k++) begin
+        for (int c = 0; c < COMPONENTS; c++) begin
           hash_q[0][k][c] <= hash_round({lane_x_q[k], lane_y_q[k], 2'(c), 2'b00} ^ {seed, seed});
           for (int r = 1; r < Rounds; r++) begin
             hash_q[r][k][c] <= hash_round(hash_q[r-1][k][c]);
@@ -77,8 +80,8 @@ module afl_out_dither
   end
 
   always_comb begin
-    for (int k = 0; k < PPC; k++) begin
-      for (int c = 0; c < 4; c++) begin
+    for (int k = 0; k < LANES; k++) begin
+      for (int c = 0; c < COMPONENTS; c++) begin
         noise[k][c] = hash_q[Rounds-1][k][c][HashW-1-:16];
       end
     end

@@ -334,6 +334,7 @@ module afl_tnr
       .rst_n         (rst_n),
       .clear         (clear),
       .tnr_cfg       (tnr_cfg),
+      .seed          (desc.out.random_seed),
       .hood_valid    (hood_valid),
       .hood          (hood),
       .result_valid  (result_valid),

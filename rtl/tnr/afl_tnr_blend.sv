@@ -1,25 +1,28 @@
 // Spatial then temporal blend of one channel, and its n-bit output code.
-// The code is round(o (2^n - 1) / 65535) computed exactly: with
+// The code rounds o (2^n - 1) / 65535, computed exactly: with
 // x = o (2^n - 1) below 2^26, floor(x / 65535) is (x + (x >> 16) + 1) >> 16,
 // and the remainder decides the rounding. The remainder is never exactly
-// half, so both round-to-nearest modes agree.
+// half, so both round-to-nearest modes agree. Every mode adds a threshold
+// to the remainder and rounds up on the carry out of 16 bits: 32768 to
+// nearest, the noise for stochastic rounding and 0 to truncate.
 module afl_tnr_blend
   import afl_pkg::*;
   import afl_tnr_pkg::*;
 (
-    input  logic          clk,
-    input  logic          beta_blend,
-    input  logic          alpha_blend,
-    input  logic          beta_rne,     // else half away from zero
-    input  logic          alpha_rne,
-    input  logic          ten_bit,
-    input  logic          truncate,
-    input  code16_t       center,
-    input  code16_t       filtered,
-    input  code16_t       previous,
-    input  alpha_t        alpha,
-    input  alpha_t        beta,
-    output logic    [9:0] code
+    input  logic              clk,
+    input  logic              beta_blend,
+    input  logic              alpha_blend,
+    input  logic              beta_rne,     // else half away from zero
+    input  logic              alpha_rne,
+    input  logic              ten_bit,
+    input  afl_round_e        round_mode,
+    input  logic       [15:0] noise,        // with the third stage
+    input  code16_t           center,
+    input  code16_t           filtered,
+    input  code16_t           previous,
+    input  alpha_t            alpha,
+    input  alpha_t            beta,
+    output logic       [ 9:0] code
 );
 
   // 1: spatial blend
@@ -49,21 +52,32 @@ module afl_tnr_blend
   end
 
   // 3: scaled value and quotient
-  logic [25:0] scaled_q;
+  logic [16:0] scaled_q;
   logic [ 9:0] quotient_q;
   always_ff @(posedge clk) begin
     logic [25:0] scaled;
     scaled = ten_bit ? (26'(blended_q) << 10) - 26'(blended_q) : (26'(blended_q) << 8) - 26'(blended_q);
-    scaled_q   <= scaled;
+    scaled_q   <= scaled[16:0];
     quotient_q <= 10'((scaled + (scaled >> 16) + 26'd1) >> 16);
   end
 
-  // 4: rounding
+  // 4: rounding. The remainder and threshold sum below 2^17, so 17 bits
+  // of the scaled value are enough.
+  logic [16:0] threshold;
+  logic round_up;
   logic [9:0] code_q;
+
+  always_comb begin
+    case (round_mode)
+      ROUND_RHAFZ, ROUND_RHTE: threshold = 17'd32768;
+      ROUND_SR: threshold = 17'(noise);
+      default: threshold = '0;
+    endcase
+    round_up = scaled_q - {quotient_q[0], 16'd0} + 17'(quotient_q) + threshold >= 17'h10000;
+  end
+
   always_ff @(posedge clk) begin
-    logic [25:0] rest;
-    rest = scaled_q - (26'(quotient_q) << 16) + 26'(quotient_q);
-    code_q <= quotient_q + 10'(!truncate && rest >= 26'd32768);
+    code_q <= quotient_q + 10'(round_up);
   end
 
   assign code = code_q;

@@ -13,6 +13,7 @@ module afl_tnr_core
     input  logic                      rst_n,
     input  logic                      clear,
     input  afl_tnr_cfg_t              tnr_cfg,
+    input  logic         [      15:0] seed,
     input  logic                      hood_valid,
     input  tnr_hood_t                 hood,
     output logic                      result_valid,
@@ -58,16 +59,41 @@ module afl_tnr_core
 
   // Settings
   logic ten_bit;
-  logic truncate;
+  afl_round_e round_mode;
   afl_format_e format;
   assign format = tnr_cfg.out.pixel_format;
 
   // Job settings that steer the blend's code stages, registered like the
   // SAD weights
   always_ff @(posedge clk) begin
-    ten_bit  <= format == FMT_A2R10G10B10;
-    truncate <= tnr_cfg.out.round_mode == ROUND_TRUNC;
+    ten_bit <= format == FMT_A2R10G10B10;
+    round_mode <= tnr_cfg.out.round_mode;
   end
+
+  // Stochastic rounding noise, from the position that reaches the blends'
+  // rounding stage DITHER_LATENCY clocks later
+  localparam int unsigned DitherStage = BilateralLatency + 2 - afl_out_pkg::DITHER_LATENCY;
+  localparam int unsigned DitherCoordW = afl_out_pkg::DITHER_COORD_W;
+
+  logic [3:0][CHANNELS-1:0][15:0] noise;
+
+  afl_out_dither #(
+      .LANES     (4),
+      .COMPONENTS(CHANNELS)
+  ) u_dither (
+      .clk      (clk),
+      .en       (1'b1),
+      .transpose(1'b0),
+      .flip_x   (1'b0),
+      .flip_y   (1'b0),
+      .last_x   ('0),
+      .last_y   ('0),
+      .seed     (seed),
+      .x        (position_q[DitherStage].x[DitherCoordW-1:0]),
+      .y        (position_q[DitherStage].y[DitherCoordW-1:0]),
+      .column   (1'b0),
+      .noise    (noise)
+  );
 
   logic [3:0][CHANNELS-1:0][9:0] code;
   alpha_t [3:0] stored;
@@ -162,7 +188,8 @@ module afl_tnr_core
           .beta_rne   (tnr_cfg.out.beta_round),
           .alpha_rne  (tnr_cfg.out.alpha_round),
           .ten_bit    (ten_bit),
-          .truncate   (truncate),
+          .round_mode (round_mode),
+          .noise      (noise[lane][ch]),
           .center     (center_q[BilateralLatency-1][ch]),
           .filtered   (filtered),
           .previous   (previous_q[BilateralLatency-1][ch]),

@@ -1,5 +1,6 @@
 rtl/pkg/afl_pkg.sv
 rtl/tnr/afl_tnr_pkg.sv
+rtl/out_color/afl_out_pkg.sv
 rtl/if/afl_cfg_if.sv
 rtl/if/afl_status_if.sv
 rtl/if/afl_stream_if.sv
@@ -13,6 +14,7 @@ rtl/tnr/afl_tnr_window.sv
 rtl/tnr/afl_tnr_walk.sv
 rtl/tnr/afl_tnr_alpha.sv
 rtl/tnr/afl_tnr_bilateral.sv
+rtl/out_color/afl_out_dither.sv
 rtl/tnr/afl_tnr_blend.sv
 rtl/tnr/afl_tnr_core.sv
 rtl/tnr/afl_tnr_pack.sv
