@@ -1279,9 +1279,12 @@ section's integers (U1.10 values run from 0 to 2047, 1024 meaning 1.0).
    rounding; otherwise o_c = s_c. The results stay in [0, 65535].
 
 9. **Output.** Each o_c becomes an n-bit code (n = 8, or 10 for A2R10G10B10)
-   as round(o_c (2^n - 1) / 65535), computed exactly: ``TnrOutGRoundMode`` 0
-   truncates, and 1 and 2 round to nearest (these never meet a tie, since
-   65535 is odd). Mode 3 (stochastic) is not available for TNR.
+   by rounding q = o_c (2^n - 1) / 65535, computed exactly:
+   ``TnrOutGRoundMode`` 0 truncates, and 1 and 2 round to nearest (these
+   never meet a tie, since 65535 is odd). Mode 3 gives floor(q + r / 65536)
+   with the noise r of "Alpha fill and output", taken with
+   ``OutGRandomSeed``, the pixel's coordinates (x, y) in the TNR frame and c
+   as the component index.
 
 Steps 2 to 5 use the luma values for channel 1 and the chroma values for
 channels 0 and 2.
@@ -1397,9 +1400,8 @@ TNR_CONFIG    target equal to the output image, ``SubFrameEn`` clear, no output
 FORMAT        ``TnrOutFormat`` is one of the five formats of the surface table
 RESERVED_ENUM ``TnrSrcSel`` is not a reserved hub code and
               ``TnrBitDepthUpConvMode`` is not 3
-FEATURE       ``TnrOutGRoundMode`` is not 3, and ``AlphaSmooth``,
-              ``AlphaFastRecoverLutEn``, ``LegacyModeEn`` and ``PowerSave8BEn``
-              are clear
+FEATURE       ``AlphaSmooth``, ``AlphaFastRecoverLutEn``, ``LegacyModeEn`` and
+              ``PowerSave8BEn`` are clear
 ALIGNMENT     TNR frame, previous frame, alpha and apron addresses and pitches
               are multiples of 32 bytes; the TNR frame and previous pitches
               hold 4 W bytes, the alpha pitch 2 W and the apron pitch

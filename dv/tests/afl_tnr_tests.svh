@@ -433,8 +433,6 @@ class afl_tnr_config_test extends afl_tnr_test;
       "output transpose":
       afl_job::put(descriptor, D_OUT_OUTTRANSPOSE, D_OUT_OUTTRANSPOSE_LSB, 1, 1);
       "format YUV": afl_job::put(descriptor, D_TNR_TNROUTFORMAT, D_TNR_TNROUTFORMAT_LSB, 10, 67);
-      "stochastic rounding":
-      afl_job::put(descriptor, D_TNR_TNROUTGROUNDMODE, D_TNR_TNROUTGROUNDMODE_LSB, 2, 3);
       "alpha smooth": afl_job::put(descriptor, D_TNR_ALPHASMOOTH, D_TNR_ALPHASMOOTH_LSB, 1, 1);
       "apron pitch": afl_job::put(descriptor, D_TNR_APRONPITCH, 0, 32, 32);
       "alpha address": afl_job::put(descriptor, D_TNR_ALPHAADDR, 0, 32, tnr.alpha_addr[31:0] + 2);
@@ -460,7 +458,6 @@ class afl_tnr_config_test extends afl_tnr_test;
       run_case("sub-frame", ERR_TNR_CONFIG);
       run_case("target smaller than the image", ERR_TNR_CONFIG);
       run_case("format YUV", ERR_FORMAT);
-      run_case("stochastic rounding", ERR_FEATURE);
       run_case("alpha smooth", ERR_FEATURE);
       run_case("apron pitch", ERR_ALIGNMENT);
       run_case("alpha address", ERR_ALIGNMENT);
