@@ -305,10 +305,29 @@ module tb_afl_tnr;
       scaled = longint'(o) * ((1 << n) - 1);
       q = scaled / 65535;
       rest = scaled - q * 65535;
-      if (desc.tnr.out.round_mode != ROUND_TRUNC && 2 * rest > 65535) q++;
+      if (desc.tnr.out.round_mode == ROUND_SR) begin
+        if (65536 * rest + 65535 * longint'(noise(desc.out.random_seed, x, y, c)) >= 65535 * 65536)
+          q++;
+      end else if (desc.tnr.out.round_mode != ROUND_TRUNC && 2 * rest > 65535) begin
+        q++;
+      end
       out_code[c] = int'(q);
     end
   endtask
+
+  // Stochastic rounding noise of pixel (x, y) and channel c
+  function automatic int unsigned noise(input logic [15:0] seed, input int x, input int y,
+                                        input int c);
+    logic [31:0] h;
+    h = {14'(x), 14'(y), 2'(c), 2'b00} ^ {seed, seed};
+    for (int round = 0; round < 3; round++) begin
+      h = h ^ (h << 13);
+      h = h ^ (h >> 17);
+      h = h ^ (h << 5);
+      h = h + 32'h9E3779B9;
+    end
+    return h[31:16];
+  endfunction
 
   function automatic logic [31:0] pack_pixel(input int code[3]);
     logic [7:0] r;
@@ -561,6 +580,8 @@ module tb_afl_tnr;
   endtask
 
   // One configuration, several frames
+  int configs_run = 0;
+
   task automatic run_config(input int w, input int h, input int frames);
     int ctrl_and;
     int ctrl_or;
@@ -586,7 +607,9 @@ module tb_afl_tnr;
       default: desc.tnr.out.pixel_format = FMT_A2R10G10B10;
     endcase
     desc.tnr.out.bit_pad_mode = afl_bit_pad_e'($urandom_range(0, 2));
-    desc.tnr.out.round_mode = afl_round_e'($urandom_range(0, 2));
+    desc.tnr.out.round_mode   = afl_round_e'(configs_run % 4);
+    configs_run++;
+    desc.out.random_seed = 16'($urandom());
     desc.tnr.out.alpha_round = $urandom_range(0, 1);
     desc.tnr.out.beta_round = $urandom_range(0, 1);
     desc.tnr.sad.weight_luma = 6'($urandom_range(0, 63));
