@@ -19,4 +19,22 @@ package afl_fp16_pkg;
   localparam int unsigned U1P16_MUL_LATENCY = 2;
   localparam int unsigned DOT2_LATENCY = 6;
 
+  // Special values from the magnitude bits, FP32 as well because an FP32
+  // result is recorded as its FP16 kind
+  function automatic logic fp16_is_nan(input logic [14:0] magnitude);
+    return magnitude[14:10] == '1 && magnitude[9:0] != '0;
+  endfunction
+
+  function automatic logic fp16_is_inf(input logic [14:0] magnitude);
+    return magnitude[14:10] == '1 && magnitude[9:0] == '0;
+  endfunction
+
+  function automatic logic fp32_is_nan(input logic [30:0] magnitude);
+    return magnitude[30:23] == '1 && magnitude[22:0] != '0;
+  endfunction
+
+  function automatic logic fp32_is_inf(input logic [30:0] magnitude);
+    return magnitude[30:23] == '1 && magnitude[22:0] == '0;
+  endfunction
+
 endpackage
