@@ -565,27 +565,23 @@ module afl_in_color (
       for (int c = 0; c < 3; c++) begin
         logic [31:0] lms_value;
         logic [15:0] rgb_value;
+        logic lms_inf;
+        logic rgb_inf;
         lms_value = lms_raw[lane][c];
         rgb_value = rgb_raw[lane][c][15:0];
+        lms_inf   = afl_fp16_pkg::fp32_is_inf(lms_value[30:0]);
+        rgb_inf   = afl_fp16_pkg::fp16_is_inf(rgb_value[14:0]);
         if (pre_valid[SEG_LMS] && pre_enable[SEG_LMS] && lms_side.quad.lanes[lane] &&
-            !lms_side.quad.fill[lane] && lms_value[30:23] == '1) begin
-          if (lms_value[22:0] != '0) begin
-            lms_warn.nan = 1'b1;
-          end else if (lms_value[31]) begin
-            lms_warn.neg_inf = 1'b1;
-          end else begin
-            lms_warn.pos_inf = 1'b1;
-          end
+            !lms_side.quad.fill[lane]) begin
+          lms_warn.nan = lms_warn.nan | afl_fp16_pkg::fp32_is_nan(lms_value[30:0]);
+          lms_warn.neg_inf = lms_warn.neg_inf | (lms_inf && lms_value[31]);
+          lms_warn.pos_inf = lms_warn.pos_inf | (lms_inf && !lms_value[31]);
         end
         if (pre_valid[SEG_RGB] && pre_rgb_en && rgb_side.quad.lanes[lane] &&
-            !rgb_side.quad.fill[lane] && rgb_value[14:10] == '1) begin
-          if (rgb_value[9:0] != '0) begin
-            rgb_warn.nan = 1'b1;
-          end else if (rgb_value[15]) begin
-            rgb_warn.neg_inf = 1'b1;
-          end else begin
-            rgb_warn.pos_inf = 1'b1;
-          end
+            !rgb_side.quad.fill[lane]) begin
+          rgb_warn.nan = rgb_warn.nan | afl_fp16_pkg::fp16_is_nan(rgb_value[14:0]);
+          rgb_warn.neg_inf = rgb_warn.neg_inf | (rgb_inf && rgb_value[15]);
+          rgb_warn.pos_inf = rgb_warn.pos_inf | (rgb_inf && !rgb_value[15]);
         end
       end
     end

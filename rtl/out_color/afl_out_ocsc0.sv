@@ -4,6 +4,7 @@ module afl_out_ocsc0
   import afl_pkg::*;
   import afl_out_pkg::*;
   import afl_color_pkg::*;
+  import afl_fp16_pkg::*;
 (
     input  logic           clk,
     input  logic           rst_n,
@@ -61,14 +62,10 @@ module afl_out_ocsc0
       for (int c = 0; c < 3; c++) begin
         logic [15:0] value;
         value = result[lane][c][15:0];
-        if (valid_q && enable_q && item_q.pos.lanes[lane] && value[14:10] == '1) begin
-          if (value[9:0] != '0) begin
-            seen.nan = 1'b1;
-          end else if (value[15]) begin
-            seen.neg_inf = 1'b1;
-          end else begin
-            seen.pos_inf = 1'b1;
-          end
+        if (valid_q && enable_q && item_q.pos.lanes[lane]) begin
+          seen.nan = seen.nan | fp16_is_nan(value[14:0]);
+          seen.neg_inf = seen.neg_inf | (fp16_is_inf(value[14:0]) && value[15]);
+          seen.pos_inf = seen.pos_inf | (fp16_is_inf(value[14:0]) && !value[15]);
         end
       end
     end
