@@ -1,0 +1,7 @@
+rtl/pkg/afl_pkg.sv
+rtl/common/fp16/afl_fp16_pkg.sv
+rtl/out_color/afl_out_pkg.sv
+rtl/common/fp16/afl_fp16_from_u16.sv
+rtl/out_color/afl_out_clamp.sv
+dv/unit/fp16/afl_fp16_model_pkg.sv
+dv/unit/out_format/tb_afl_out_clamp.sv
