@@ -59,7 +59,7 @@ module afl_out_clamp
         if (enable && fixed) begin
           value = value > high[c] ? high[c] : value;
           value = value < low[c] ? low[c] : value;
-        end else if (enable && !(value[14:10] == '1 && value[9:0] != '0)) begin
+        end else if (enable && !afl_fp16_pkg::fp16_is_nan(value[14:0])) begin
           value = order(value) > order(ceiling_limit) ? ceiling_limit : value;
           value = order(value) < order(floor_limit) ? floor_limit : value;
         end
