@@ -579,10 +579,23 @@ full width and the drained item carries them clamped to [0, 65535]. The
 output hub picks the output and TNR sources; ``afl_out_clamp`` applies
 ``OutGClampEn`` there, with the limits converted to FP16 by
 ``afl_fp16_from_u16`` for FP16 values going to a fixed-point format.
-``afl_out_quantize`` converts FP16 to n-bit codes exactly with the rounding
-modes, and codes with floor(2 c (2^n - 1) / 65535), which needs no divider
-because N / 65535 = (N + (N >> 16) + 1) >> 16 for every N below 2^27 (checked
-exhaustively). ``afl_out_addr`` applies output transpose and flips to
+``afl_out_quantize`` rounds every component to n bits (2, 8, 10, 12 or 16)
+in three stages. An FP16 value becomes M / 2^24 with M an integer up to 2^24,
+so q = M (2^n - 1) / 2^24 is exact and the code and the remainder are the
+upper and lower bits of one product. A code c gives X = c (2^n - 1), below
+2^32, and with X = 65536 a + b we have X / 65535 = a + (a + b) / 65535.
+Since a + b stays below 2 x 65535, the quotient is a or a + 1 and needs no
+divider. Both inputs reach the rounding stage as a quotient with 16 fraction
+bits in the same place. Round to nearest looks at the half bit, and
+stochastic rounding adds the noise r to the fraction bits and rounds up on
+the carry. For a code that carry is exact too, because a remainder R gives
+R / 65535 + r / 65536 >= 1 exactly when R + r >= 65536.
+
+``afl_out_dither`` makes the noise for the 16 components of a quad. It takes
+the quad's position from the OETF's item, delayed so that the noise meets
+the quantizer's rounding stage, turns it into memory coordinates as
+``afl_out_addr`` does (low 14 bits only) and runs the three hash rounds, one
+per stage, each three xor-shifts and a 32-bit add. ``afl_out_addr`` applies output transpose and flips to
 addresses, ``afl_out_pack`` packs bytes and strobes, and ``afl_out_emit``
 merges lanes into 32-byte word segments for the write DMA and pulses
 ``tile_drained`` once per tile.
@@ -653,8 +666,11 @@ round. The normalization is the specification's table and Newton step, so
 the result is bit-exact without a divider; the quotient multiply
 (30 x 25 bits) is split into two halves summed in the last stage. The blend
 takes four stages, and the n-bit code uses floor(x / 65535) =
-(x + (x >> 16) + 1) >> 16 for x below 2^26. With the format stage the core
-is 16 stages deep.
+(x + (x >> 16) + 1) >> 16 for x below 2^26. Its last stage adds 32768 (to
+nearest), the noise (stochastic) or 0 (truncate) to the remainder and rounds
+up on the carry out of 16 bits. The noise comes from an ``afl_out_dither``
+for the core's four lanes and three channels, fed from the position five
+stages before that. With the format stage the core is 16 stages deep.
 
 Writes and the apron
 ~~~~~~~~~~~~~~~~~~~~
