@@ -669,7 +669,7 @@ takes four stages, and the n-bit code uses floor(x / 65535) =
 (x + (x >> 16) + 1) >> 16 for x below 2^26. Its last stage adds 32768 (to
 nearest), the noise (stochastic) or 0 (truncate) to the remainder and rounds
 up on the carry out of 16 bits. The noise comes from an ``afl_out_dither``
-for the core's four lanes and three channels, fed from the position five
+for the core's four lanes and three channels, fed from the position four
 stages before that. With the format stage the core is 16 stages deep.
 
 Writes and the apron
