@@ -1,10 +1,13 @@
 // One component to an n-bit code, rounding q = v (2^n - 1) for an FP16 value
-// v clamped to [0, 1], or q = c (2^n - 1) / 65535 for a U0.16 code c. We
-// write v as M / 2^24 with M an integer up to 2^24, so q is the exact integer
-// M (2^n - 1) over 2^24. A code gives its quotient and remainder by 65535
-// instead, and we place the remainder where the FP16 path keeps its upper
-// fraction bits, so one rounding stage serves both. The FP16 output path
-// applies the special-value mode alongside, with the same latency.
+// v clamped to [0, 1], or q = c (2^n - 1) / 65535 for a U0.16 code c. An
+// FP16 value below 1.0 is s 2^(e - 25) with an 11-bit significand s, so q is
+// the exact integer s (2^n - 1) shifted left by e - 1 over 2^24. The first
+// stage multiplies s or c by 2^n - 1 with one subtractor, and the second
+// shifts the FP16 product into place or splits the code product into its
+// quotient and remainder by 65535. The remainder goes where the FP16 path
+// keeps its upper fraction bits, so one rounding stage serves both. The FP16
+// output path applies the special-value mode alongside, with the same
+// latency.
 module afl_out_quantize
   import afl_pkg::*;
   import afl_out_pkg::*;
@@ -22,12 +25,10 @@ module afl_out_quantize
     output logic           [FP16_W-1:0] fp16_out
 );
 
-  localparam int unsigned ScaleW = 25;  // M, 0 to 2^24
   localparam int unsigned FracW = 24;
   localparam int unsigned OperandW = 32;
+  localparam int unsigned ShiftW = 5;
   localparam int unsigned ProductW = FracW + CODE_W;
-  localparam logic [ScaleW-1:0] ScaleOne = ScaleW'(1) << FracW;
-  localparam logic [14:0] MagnitudeOne = 15'h3C00;
   localparam logic [FP16_W-1:0] Fp16Max = 16'h7BFF;
   localparam logic [FP16_W-1:0] Fp16Min = 16'hFBFF;
 
@@ -57,21 +58,24 @@ module afl_out_quantize
       .is_nan      (is_nan)
   );
 
-  // Clamp to [0, 1] as M
-  logic [ScaleW-1:0] scale;
-  logic [ScaleW-1:0] significand;
+  // Clamp to [0, 1] as a factor and a shift: 1.0 and above take 1 shifted
+  // by 24. NaN and negative values are dropped in the second stage, which
+  // keeps their tests off the subtractor's path.
+  logic [FP16_W-1:0] factor;
+  logic [ShiftW-1:0] shift;
+  logic drop;
 
-  assign significand = {14'd0, !is_subnormal && !is_zero, value[9:0]};
+  assign drop = !fixed && (is_nan || sign);
 
   always_comb begin
-    if (is_nan || sign) begin
-      scale = '0;
-    end else if (value[14:0] >= MagnitudeOne) begin
-      scale = ScaleOne;
-    end else if (value[14:10] == 5'd0) begin
-      scale = significand;
-    end else begin
-      scale = significand << (value[14:10] - 5'd1);
+    factor = {5'd0, !is_subnormal && !is_zero, value[9:0]};
+    shift  = value[14:10] == 5'd0 ? 5'd0 : value[14:10] - 5'd1;
+    if (fixed) begin
+      factor = value;
+      shift  = '0;
+    end else if (value[14:10] >= 5'd15) begin
+      factor = 16'd1;
+      shift  = 5'(FracW);
     end
   end
 
@@ -91,24 +95,26 @@ module afl_out_quantize
     end
   end
 
-  // Code times 2^n - 1, below 2^32
-  logic [OperandW-1:0] code_product;
+  // Factor times 2^n - 1, below 2^32
+  logic [OperandW-1:0] multiple;
 
-  assign code_product = (OperandW'(value) << depth_bits(depth)) - OperandW'(value);
+  assign multiple = (OperandW'(factor) << depth_bits(depth)) - OperandW'(factor);
 
   // Stage 1
   logic [OperandW-1:0] operand_q;
+  logic [ShiftW-1:0] shift_q;
+  logic drop_q;
   logic fixed_q;
-  afl_out_depth_e depth_q;
   afl_round_e round_q;
   logic [FP16_W-1:0] fp16_q1;
   afl_fp16_warn_t warn_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      operand_q <= fixed ? code_product : OperandW'(scale);
+      operand_q <= multiple;
+      shift_q <= shift;
+      drop_q <= drop;
       fixed_q <= fixed;
-      depth_q <= depth;
       round_q <= round_mode;
       fp16_q1 <= fp16_handled;
       warn_q.nan <= is_nan && !fixed;
@@ -119,9 +125,9 @@ module afl_out_quantize
 
   assign warn = warn_q;
 
-  // Stage 2: M (2^n - 1), or the quotient and remainder by 65535. With
-  // X = 65536 a + b, X / 65535 = a + (a + b) / 65535 and a + b stays below
-  // 2 x 65535, so at most one 65535 comes out of the sum.
+  // Stage 2: the FP16 product in place, or the quotient and remainder by
+  // 65535. With X = 65536 a + b, X / 65535 = a + (a + b) / 65535 and a + b
+  // stays below 2 x 65535, so at most one 65535 comes out of the sum.
   logic [ProductW-1:0] fp16_product;
   logic [15:0] upper;
   logic [15:0] lower;
@@ -134,7 +140,7 @@ module afl_out_quantize
   afl_round_e round_q2;
   logic [FP16_W-1:0] fp16_q2;
 
-  assign fp16_product = (ProductW'(operand_q) << depth_bits(depth_q)) - ProductW'(operand_q);
+  assign fp16_product = drop_q ? '0 : ProductW'(operand_q) << shift_q;
   assign upper = operand_q[31:16];
   assign lower = operand_q[15:0];
   assign sum = upper + lower;
