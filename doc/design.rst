@@ -580,10 +580,13 @@ output hub picks the output and TNR sources; ``afl_out_clamp`` applies
 ``OutGClampEn`` there, with the limits converted to FP16 by
 ``afl_fp16_from_u16`` for FP16 values going to a fixed-point format.
 ``afl_out_quantize`` rounds every component to n bits (2, 8, 10, 12 or 16)
-in three stages. An FP16 value becomes M / 2^24 with M an integer up to 2^24,
-so q = M (2^n - 1) / 2^24 is exact and the code and the remainder are the
-upper and lower bits of one product. A code c gives X = c (2^n - 1), below
-2^32, and with X = 65536 a + b we have X / 65535 = a + (a + b) / 65535.
+in three stages. An FP16 value below 1.0 is s 2^(e - 25) with an 11-bit
+significand s, so q = s (2^n - 1) 2^(e - 1) / 2^24 is exact. The first stage
+multiplies s, or a code c, by 2^n - 1 with one shift and subtract, and the
+second shifts the FP16 product left by e - 1 (by 24 for 1.0, from s = 1),
+which leaves the code and remainder in its upper and lower bits. NaN and
+negative values are zeroed in the second stage. A code gives X = c (2^n - 1),
+below 2^32, and with X = 65536 a + b we have X / 65535 = a + (a + b) / 65535.
 Since a + b stays below 2 x 65535, the quotient is a or a + 1 and needs no
 divider. Both inputs reach the rounding stage as a quotient with 16 fraction
 bits in the same place. Round to nearest looks at the half bit, and
@@ -595,7 +598,9 @@ R / 65535 + r / 65536 >= 1 exactly when R + r >= 65536.
 the quad's position from the OETF's item, delayed so that the noise meets
 the quantizer's rounding stage, turns it into memory coordinates as
 ``afl_out_addr`` does (low 14 bits only) and runs the three hash rounds, one
-per stage, each three xor-shifts and a 32-bit add. ``afl_out_addr`` applies output transpose and flips to
+per stage, each three xor-shifts and a 32-bit add.
+
+``afl_out_addr`` applies output transpose and flips to
 addresses, ``afl_out_pack`` packs bytes and strobes, and ``afl_out_emit``
 merges lanes into 32-byte word segments for the write DMA and pulses
 ``tile_drained`` once per tile.
