@@ -1,13 +1,10 @@
 // One component to an n-bit code, rounding q = v (2^n - 1) for an FP16 value
-// v clamped to [0, 1], or q = c (2^n - 1) / 65535 for a U0.16 code c. An
-// FP16 value below 1.0 is s 2^(e - 25) with an 11-bit significand s, so q is
-// the exact integer s (2^n - 1) shifted left by e - 1 over 2^24. The first
-// stage multiplies s or c by 2^n - 1 with one subtractor, and the second
-// shifts the FP16 product into place or splits the code product into its
-// quotient and remainder by 65535. The remainder goes where the FP16 path
-// keeps its upper fraction bits, so one rounding stage serves both. The FP16
-// output path applies the special-value mode alongside, with the same
-// latency.
+// v clamped to [0, 1], or q = c (2^n - 1) / 65535 for a U0.16 code c. The
+// first stage multiplies the code, or the FP16 significand, by 2^n - 1. The
+// second shifts an FP16 product left by its exponent, or splits a code
+// product into its quotient and a remainder by 65535, so both reach the
+// rounding stage with 24 fraction bits. FP16 outputs take the special-value
+// mode alongside, with the same latency.
 module afl_out_quantize
   import afl_pkg::*;
   import afl_out_pkg::*;
