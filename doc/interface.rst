@@ -1070,13 +1070,36 @@ alpha. Colors are the results of the output color stage that ``OutgSrcSel``
 selects (see "Output color").
 
 For an n-bit fixed-point component the formatter takes an FP16 value v (NaN
-gives 0), clamps it to [0, 1] and computes code = round(v (2^n - 1)) exactly
+gives 0), clamps it to [0, 1] and rounds q = v (2^n - 1), computed exactly,
 with ``OutGRoundMode``: 0 truncates, 1 rounds half away from zero, 2 rounds
-half to even. A code c is clamped to [0, 65535] and gives
-code = round(c (2^n - 1) / 65535) with the same modes; this quotient is never
-a tie for n = 2, 8 or 10, so modes 1 and 2 agree there. Alpha is always FP16
-at the formatter. FP16 outputs store the FP16 values after
-``OutGFp16HandleMode``.
+half to even and 3 rounds stochastically. A code c is clamped to [0, 65535]
+and gives q = c (2^n - 1) / 65535 with the same modes. This quotient is never
+a tie because 65535 is odd, so modes 1 and 2 agree on codes. Alpha is always
+FP16 at the formatter. FP16 outputs store the FP16 values after
+``OutGFp16HandleMode`` and are not rounded.
+
+Stochastic rounding gives code = floor(q + r / 65536), computed exactly, so
+the code never exceeds 2^n - 1. The noise r is a 16-bit hash of the seed
+S = ``OutGRandomSeed``, the pixel's image coordinates (x, y) in memory order,
+after output flip and transpose (the coordinates that address it in plane
+0), and the component index c: 0 for R or V, 1 for G or Y, 2 for B or U and
+3 for alpha. The hash works on a 32-bit word h, with logical shifts and
+arithmetic modulo 2^32:
+
+.. code-block:: text
+
+   h = {x[13:0], y[13:0], c[1:0], 2'b00} ^ {S, S}
+   three times:
+     h = h ^ (h << 13)
+     h = h ^ (h >> 17)
+     h = h ^ (h << 5)
+     h = h + 0x9E3779B9
+   r = h[31:16]
+
+For example, S = 0 at (0, 0) gives r = 0x2DC7 for R, and S = 0x1234 at
+(5, 7) gives r = 0xA1C8 for G. Every component of a pixel takes its own r,
+alpha included. Chroma samples of a YUV output are rounded on the luma grid,
+with the coordinates of the luma pixel they come from, before downsampling.
 
 Output formats
 ~~~~~~~~~~~~~~
@@ -1330,9 +1353,12 @@ section's integers (U1.10 values run from 0 to 2047, 1024 meaning 1.0).
    rounding; otherwise o_c = s_c. The results stay in [0, 65535].
 
 9. **Output.** Each o_c becomes an n-bit code (n = 8, or 10 for A2R10G10B10)
-   as round(o_c (2^n - 1) / 65535), computed exactly: ``TnrOutGRoundMode`` 0
-   truncates, and 1 and 2 round to nearest (these never meet a tie, since
-   65535 is odd). Mode 3 (stochastic) is not available for TNR.
+   by rounding q = o_c (2^n - 1) / 65535, computed exactly:
+   ``TnrOutGRoundMode`` 0 truncates, and 1 and 2 round to nearest (these
+   never meet a tie, since 65535 is odd). Mode 3 gives floor(q + r / 65536)
+   with the noise r of "Alpha fill and output", taken with
+   ``OutGRandomSeed``, the pixel's coordinates (x, y) in the TNR frame and c
+   as the component index.
 
 Steps 2 to 5 use the luma values for channel 1 and the chroma values for
 channels 0 and 2.
@@ -1454,9 +1480,8 @@ TNR_CONFIG    target equal to the output image, ``SubFrameEn`` clear, no output
 FORMAT        ``TnrOutFormat`` is one of the five formats of the surface table
 RESERVED_ENUM ``TnrSrcSel`` is not a reserved hub code and
               ``TnrBitDepthUpConvMode`` is not 3
-FEATURE       ``TnrOutGRoundMode`` is not 3, and ``AlphaSmooth``,
-              ``AlphaFastRecoverLutEn``, ``LegacyModeEn`` and ``PowerSave8BEn``
-              are clear
+FEATURE       ``AlphaSmooth``, ``AlphaFastRecoverLutEn``, ``LegacyModeEn`` and
+              ``PowerSave8BEn`` are clear
 ALIGNMENT     TNR frame, previous frame, alpha and apron addresses and pitches
               are multiples of 32 bytes; the TNR frame and previous pitches
               hold 4 W bytes, the alpha pitch 2 W and the apron pitch
