@@ -260,6 +260,19 @@ class afl_job;
   afl_addr_t out_addr;
   bit [31:0] out_pitch;
 
+  // Output flips, transpose, chroma planes and siting, rounding seed, write weights
+  bit out_flip_x;
+  bit out_flip_y;
+  bit out_transpose;
+  afl_addr_t out_chroma_addr[2];
+  bit [31:0] out_chroma_pitch[2];
+  bit [1:0] out_siting_x;
+  bit [1:0] out_siting_y;
+  bit [15:0] out_seed;
+  bit [2:0] weight_out = 3'd4;
+  bit [2:0] weight_tnr = 3'd2;
+  bit [2:0] weight_alpha = 3'd1;
+
   bit [15:0] clear_left[CLEAR_RECTS];
   bit [15:0] clear_right[CLEAR_RECTS];
   bit [15:0] clear_top[CLEAR_RECTS];
@@ -497,9 +510,7 @@ class afl_job;
 
   function void place(afl_heap heap);
     desc_addr = heap.alloc(DESC_SIZE, 256);
-    out_pitch =
-        32'((out_width * format_bytes(out_format) + 31) / 32 * 32 + 32 * $urandom_range(2, 0));
-    out_addr = heap.alloc(longint'(out_pitch) * out_height);
+    afl_out_layout::place(this, heap);
     color.place(heap);
     foreach (slots[s]) begin
       afl_slot_cfg slot = slots[s];
@@ -562,11 +573,23 @@ class afl_job;
     put(image, D_OUT_SUBFRAMERECTRIGHT, D_OUT_SUBFRAMERECTRIGHT_LSB, 16, subframe_right);
     put(image, D_OUT_SUBFRAMERECTTOP, D_OUT_SUBFRAMERECTTOP_LSB, 16, subframe_top);
     put(image, D_OUT_SUBFRAMERECTBOTTOM, D_OUT_SUBFRAMERECTBOTTOM_LSB, 16, subframe_bottom);
-    put(image, D_OUT_WEIGHTOUT, D_OUT_WEIGHTOUT_LSB, D_OUT_WEIGHTOUT_WIDTH, 3'd4);
-    put(image, D_OUT_WEIGHTTNR, D_OUT_WEIGHTTNR_LSB, D_OUT_WEIGHTTNR_WIDTH, 3'd2);
-    put(image, D_OUT_WEIGHTALPHA, D_OUT_WEIGHTALPHA_LSB, D_OUT_WEIGHTALPHA_WIDTH, 3'd1);
+    put(image, D_OUT_WEIGHTOUT, D_OUT_WEIGHTOUT_LSB, D_OUT_WEIGHTOUT_WIDTH, weight_out);
+    put(image, D_OUT_WEIGHTTNR, D_OUT_WEIGHTTNR_LSB, D_OUT_WEIGHTTNR_WIDTH, weight_tnr);
+    put(image, D_OUT_WEIGHTALPHA, D_OUT_WEIGHTALPHA_LSB, D_OUT_WEIGHTALPHA_WIDTH, weight_alpha);
     put_wide(image, D_OUT_OUTPLANE0ADDR, 8, out_addr);
     put(image, D_OUT_OUTPLANE0PITCH, 0, 32, out_pitch);
+
+    // output flips, chroma planes, siting and seed
+    put(image, D_OUT_OUTFLIPX, D_OUT_OUTFLIPX_LSB, 1, out_flip_x);
+    put(image, D_OUT_OUTFLIPY, D_OUT_OUTFLIPY_LSB, 1, out_flip_y);
+    put(image, D_OUT_OUTTRANSPOSE, D_OUT_OUTTRANSPOSE_LSB, 1, out_transpose);
+    put_wide(image, D_OUT_OUTPLANE1ADDR, 8, out_chroma_addr[0]);
+    put_wide(image, D_OUT_OUTPLANE2ADDR, 8, out_chroma_addr[1]);
+    put(image, D_OUT_OUTPLANE1PITCH, 0, 32, out_chroma_pitch[0]);
+    put(image, D_OUT_OUTPLANE2PITCH, 0, 32, out_chroma_pitch[1]);
+    put(image, D_OUT_OUTCHROMALOCHORIZ, D_OUT_OUTCHROMALOCHORIZ_LSB, 2, out_siting_x);
+    put(image, D_OUT_OUTCHROMALOCVERT, D_OUT_OUTCHROMALOCVERT_LSB, 2, out_siting_y);
+    put(image, D_OUT_OUTGRANDOMSEED, D_OUT_OUTGRANDOMSEED_LSB, 16, out_seed);
     color.pack(image);
 
     // clear rectangles
@@ -701,6 +724,19 @@ class afl_job;
     subframe_bottom = 16'(get(image, D_OUT_SUBFRAMERECTBOTTOM, D_OUT_SUBFRAMERECTBOTTOM_LSB, 16));
     out_addr = afl_addr_t'(get_wide(image, D_OUT_OUTPLANE0ADDR, 8));
     out_pitch = 32'(get(image, D_OUT_OUTPLANE0PITCH, 0, 32));
+    out_flip_x = 1'(get(image, D_OUT_OUTFLIPX, D_OUT_OUTFLIPX_LSB, 1));
+    out_flip_y = 1'(get(image, D_OUT_OUTFLIPY, D_OUT_OUTFLIPY_LSB, 1));
+    out_transpose = 1'(get(image, D_OUT_OUTTRANSPOSE, D_OUT_OUTTRANSPOSE_LSB, 1));
+    out_chroma_addr[0] = afl_addr_t'(get_wide(image, D_OUT_OUTPLANE1ADDR, 8));
+    out_chroma_addr[1] = afl_addr_t'(get_wide(image, D_OUT_OUTPLANE2ADDR, 8));
+    out_chroma_pitch[0] = 32'(get(image, D_OUT_OUTPLANE1PITCH, 0, 32));
+    out_chroma_pitch[1] = 32'(get(image, D_OUT_OUTPLANE2PITCH, 0, 32));
+    out_siting_x = 2'(get(image, D_OUT_OUTCHROMALOCHORIZ, D_OUT_OUTCHROMALOCHORIZ_LSB, 2));
+    out_siting_y = 2'(get(image, D_OUT_OUTCHROMALOCVERT, D_OUT_OUTCHROMALOCVERT_LSB, 2));
+    out_seed = 16'(get(image, D_OUT_OUTGRANDOMSEED, D_OUT_OUTGRANDOMSEED_LSB, 16));
+    weight_out = 3'(get(image, D_OUT_WEIGHTOUT, D_OUT_WEIGHTOUT_LSB, 3));
+    weight_tnr = 3'(get(image, D_OUT_WEIGHTTNR, D_OUT_WEIGHTTNR_LSB, 3));
+    weight_alpha = 3'(get(image, D_OUT_WEIGHTALPHA, D_OUT_WEIGHTALPHA_LSB, 3));
     color.unpack(image);
     for (int unsigned i = 0; i < CLEAR_RECTS; i++) begin
       clear_left[i] = 16'(get(image, D_CLEAR_RECT_CLEARRECT0LEFT + 8 * i, 0, 16));
@@ -804,7 +840,7 @@ class afl_job;
     bit [7:0] descriptor[];
     pack(descriptor);
     foreach (descriptor[i]) image.poke(afl_addr_t'(desc_addr + i), descriptor[i]);
-    image.fill_random(out_addr, longint'(out_pitch) * out_height);
+    afl_out_layout::load(this, image);
     foreach (slots[s]) begin
       afl_slot_cfg slot = slots[s];
       if (!slot.enable) continue;
@@ -849,16 +885,7 @@ class afl_job;
 
   // Only the pixels of target and sub-frame may be written
   function void add_output_guards(afl_axi_mem mem);
-    int unsigned left;
-    int unsigned top;
-    int unsigned right;
-    int unsigned bottom;
-    int unsigned bytes = format_bytes(out_format);
-    written_box(left, top, right, bottom);
-    for (int unsigned y = top; y < bottom; y++)
-    mem.add_guard($sformatf("%s output row %0d", name, y),
-                  afl_addr_t'(out_addr + longint'(y) * out_pitch + left * bytes),
-                  (right - left) * bytes, AFL_ACCESS_WRITE);
+    afl_out_layout::add_guards(this, mem);
   endfunction
 
   function void add_guards(afl_axi_mem mem);

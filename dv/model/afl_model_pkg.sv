@@ -16,12 +16,14 @@ package afl_model_pkg;
   typedef class afl_ref_source;
   typedef class afl_job;
   typedef class afl_slot_cfg;
+  typedef class afl_out_layout;
   `include "afl_color_cfg.svh"
   `include "afl_geom_cfg.svh"
   `include "afl_job.svh"
   `include "afl_ref_model.svh"
   `include "afl_ref_color.svh"
   `include "afl_ref_yuv.svh"
+  `include "afl_ref_output.svh"
   `include "afl_ref_geom.svh"
   `include "afl_ref_filter.svh"
   `include "afl_ref_tnr.svh"

@@ -667,18 +667,22 @@ class afl_ref_color;
     foreach (bytes[i]) bytes[i] = 8'h00;
     if (format_is_argb8(job.out_format)) begin
       for (int c = 0; c < 3; c++)
-      bytes[argb8_lane(job.out_format, c)] = 8'(fixed_code(fixed[c], 8, job.round_mode));
-      bytes[argb8_lane(job.out_format, 3)] = 8'(afl_fp16::to_code(pixel[3], 8, job.round_mode));
+      bytes[argb8_lane(job.out_format, c)] = 8'(model.fixed_code(fixed[c], 8, job.round_mode, c));
+      bytes[argb8_lane(job.out_format, 3)] = 8'(model.half_code(pixel[3], 8, job.round_mode, 3));
       alpha_lanes[argb8_lane(job.out_format, 3)] = 1'b1;
     end else if (job.out_format == FMT_A2R10G10B10) begin
       word = {
-        2'(afl_fp16::to_code(pixel[3], 2, job.round_mode)),
-        10'(fixed_code(fixed[0], 10, job.round_mode)),
-        10'(fixed_code(fixed[1], 10, job.round_mode)),
-        10'(fixed_code(fixed[2], 10, job.round_mode))
+        2'(model.half_code(pixel[3], 2, job.round_mode, 3)),
+        10'(model.fixed_code(fixed[0], 10, job.round_mode, 0)),
+        10'(model.fixed_code(fixed[1], 10, job.round_mode, 1)),
+        10'(model.fixed_code(fixed[2], 10, job.round_mode, 2))
       };
       for (int i = 0; i < 4; i++) bytes[i] = word[8*i+:8];
       alpha_lanes[3] = 1'b1;
+    end else if (afl_yuv_format::is_yuv(job.out_format)) begin
+      for (int c = 0; c < 3; c++)
+      model.yuv_codes[c] = model.fixed_code(fixed[c], afl_yuv_format::depth(job.out_format),
+                                            job.round_mode, c);
     end else begin
       model.unsupported++;
     end

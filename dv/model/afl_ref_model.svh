@@ -5,6 +5,9 @@ typedef bit [15:0] afl_rgba_t[4];
 // Source components: signed codes where 65535 is 1.0, or FP16 bit patterns
 typedef int afl_codes_t[4];
 
+// Quantized V, Y, U codes of one output pixel, in the R, G, B order of the components
+typedef int unsigned afl_yuv_codes_t[3];
+
 class afl_ref_model;
 
   // Warning flags the last job should have raised, {NaN, -Inf, +Inf} per stage
@@ -13,6 +16,13 @@ class afl_ref_model;
   int unsigned unsupported = 0;
   afl_ref_color color = new();
   afl_ref_source sampler = new();
+
+  // Memory coordinates of the pixel being formatted, for the rounding noise,
+  // and its codes when the output is YUV
+  int unsigned out_column;
+  int unsigned out_row;
+  bit [15:0] out_seed;
+  afl_yuv_codes_t yuv_codes;
 
   // Composed pixels by y * 65536 + x, for TNR
   bit keep_composed;
@@ -165,6 +175,21 @@ class afl_ref_model;
   // ------------------------------------------------------------------
   // Output formatter
 
+  // n-bit code of an FP16 value or a U0.16 code, component c, at the current pixel
+  function int unsigned half_code(bit [15:0] h, int unsigned bits, bit [1:0] mode, int c);
+    if (mode == 2'd3)
+      return afl_out_layout::stochastic_half(h, bits, afl_out_layout::noise(
+                                             out_seed, out_column, out_row, c));
+    return afl_fp16::to_code(h, bits, mode);
+  endfunction
+
+  function int unsigned fixed_code(longint value, int unsigned bits, bit [1:0] mode, int c);
+    if (mode == 2'd3)
+      return afl_out_layout::stochastic_code(value, bits, afl_out_layout::noise(
+                                             out_seed, out_column, out_row, c));
+    return afl_ref_color::fixed_code(value, bits, mode);
+  endfunction
+
   function void format_pixel(afl_job job, afl_rgba_t pixel, output bit [7:0] bytes[8],
                              output bit [7:0] alpha_lanes);
     bit [31:0] word;
@@ -172,14 +197,14 @@ class afl_ref_model;
     foreach (bytes[i]) bytes[i] = 8'h00;
     if (format_is_argb8(job.out_format)) begin
       for (int c = 0; c < 4; c++)
-      bytes[argb8_lane(job.out_format, c)] = 8'(afl_fp16::to_code(pixel[c], 8, job.round_mode));
+      bytes[argb8_lane(job.out_format, c)] = 8'(half_code(pixel[c], 8, job.round_mode, c));
       alpha_lanes[argb8_lane(job.out_format, 3)] = 1'b1;
     end else if (job.out_format == FMT_A2R10G10B10) begin
       word = {
-        2'(afl_fp16::to_code(pixel[3], 2, job.round_mode)),
-        10'(afl_fp16::to_code(pixel[0], 10, job.round_mode)),
-        10'(afl_fp16::to_code(pixel[1], 10, job.round_mode)),
-        10'(afl_fp16::to_code(pixel[2], 10, job.round_mode))
+        2'(half_code(pixel[3], 2, job.round_mode, 3)),
+        10'(half_code(pixel[0], 10, job.round_mode, 0)),
+        10'(half_code(pixel[1], 10, job.round_mode, 1)),
+        10'(half_code(pixel[2], 10, job.round_mode, 2))
       };
       for (int i = 0; i < 4; i++) bytes[i] = word[8*i+:8];
       alpha_lanes[3] = 1'b1;
@@ -190,6 +215,9 @@ class afl_ref_model;
         bytes[2*c+1] = half[15:8];
       end
       alpha_lanes[7:6] = 2'b11;
+    end else if (afl_yuv_format::is_yuv(job.out_format)) begin
+      for (int c = 0; c < 3; c++)
+      yuv_codes[c] = half_code(pixel[c], afl_yuv_format::depth(job.out_format), job.round_mode, c);
     end else begin
       unsupported++;
     end
@@ -220,9 +248,14 @@ class afl_ref_model;
     bit [7:0] bytes[8];
     bit [7:0] alpha_lanes;
     afl_addr_t address;
+    int unsigned column;
+    int unsigned row;
+    bit yuv = afl_yuv_format::is_yuv(job.out_format);
+    afl_yuv_codes_t grid[int];
 
     warn_unpack  = 3'b000;
     warn_blender = 3'b000;
+    out_seed = job.out_seed;
     color.start_job(job);
     sampler.start(job);
     job.written_box(left, top, right, bottom);
@@ -258,14 +291,22 @@ class afl_ref_model;
         endcase
 
         if (keep_composed) composed[y*65536+x] = pixel;
+        afl_out_layout::to_memory(job, x, y, column, row);
+        out_column = column;
+        out_row = row;
         color.out_pixel(this, job, pixel, bytes, alpha_lanes);
-        address = afl_addr_t'(job.out_addr + longint'(y) * job.out_pitch + longint'(x) * bytes_per_pixel);
+        if (yuv) begin
+          grid[row*65536+column] = yuv_codes;
+          continue;
+        end
+        address = afl_out_layout::sample_address(job, 0, column, row);
         for (int i = 0; i < bytes_per_pixel; i++) begin
           if (job.alpha_fill_mode == FILL_DESTINATION && alpha_lanes[i]) continue;
           written[afl_addr_t'(address+i)] = bytes[i];
         end
       end
     end
+    if (yuv) afl_out_layout::write_yuv(job, grid, written);
     if (unsupported != 0)
       afl_log::error("model", $sformatf(
                      "%s: %0d pixels in formats the model lacks", job.name, unsupported));
