@@ -24,6 +24,7 @@ package afl_tests_pkg;
   `include "afl_scale_tests.svh"
   `include "afl_warp_tests.svh"
   `include "afl_yuv_smoke_tests.svh"
+  `include "afl_out_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -100,6 +101,12 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_yuv_smoke_test)
     `AFL_ADD_TEST(afl_perf_yuv_4layer_test)
     `AFL_ADD_TEST(afl_yuv_config_test)
+    `AFL_ADD_TEST(afl_out_formats_test)
+    `AFL_ADD_TEST(afl_out_flip_transpose_test)
+    `AFL_ADD_TEST(afl_out_stochastic_test)
+    `AFL_ADD_TEST(afl_out_partial_test)
+    `AFL_ADD_TEST(afl_out_yuv_ffmpeg_test)
+    `AFL_ADD_TEST(afl_out_write_weights_test)
 `endif
   endfunction
 

@@ -124,6 +124,10 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     end
   endfunction
 
+  // A test may change a frame's job before it is placed
+  virtual function void adjust_job(afl_job job, int unsigned frame);
+  endfunction
+
   task run_chain(string label, int unsigned width, int unsigned height, int unsigned frames,
                  bit transpose, bit [9:0] format = FMT_A8R8G8B8);
     afl_tnr_cfg previous;
@@ -148,6 +152,7 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
       end else begin
         job.make_copy(width, height, format);
       end
+      adjust_job(job, frame);
       env.mem.clear_guards();
       prepare(job);
       correlate_source(job);
