@@ -681,8 +681,8 @@ class afl_ref_color;
       alpha_lanes[3] = 1'b1;
     end else if (afl_yuv_format::is_yuv(job.out_format)) begin
       for (int c = 0; c < 3; c++)
-      model.yuv_codes[c] = model.fixed_code(fixed[c], afl_yuv_format::depth(job.out_format),
-                                            job.round_mode, c);
+      model.yuv_codes[c] =
+          model.fixed_code(fixed[c], afl_yuv_format::depth(job.out_format), job.round_mode, c);
     end else begin
       model.unsupported++;
     end

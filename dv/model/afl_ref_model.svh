@@ -178,15 +178,17 @@ class afl_ref_model;
   // n-bit code of an FP16 value or a U0.16 code, component c, at the current pixel
   function int unsigned half_code(bit [15:0] h, int unsigned bits, bit [1:0] mode, int c);
     if (mode == 2'd3)
-      return afl_out_layout::stochastic_half(h, bits, afl_out_layout::noise(
-                                             out_seed, out_column, out_row, c));
+      return afl_out_layout::stochastic_half(
+          h, bits, afl_out_layout::noise(out_seed, out_column, out_row, c)
+      );
     return afl_fp16::to_code(h, bits, mode);
   endfunction
 
   function int unsigned fixed_code(longint value, int unsigned bits, bit [1:0] mode, int c);
     if (mode == 2'd3)
-      return afl_out_layout::stochastic_code(value, bits, afl_out_layout::noise(
-                                             out_seed, out_column, out_row, c));
+      return afl_out_layout::stochastic_code(
+          value, bits, afl_out_layout::noise(out_seed, out_column, out_row, c)
+      );
     return afl_ref_color::fixed_code(value, bits, mode);
   endfunction
 

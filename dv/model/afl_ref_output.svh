@@ -38,12 +38,10 @@ class afl_out_layout;
   endfunction
 
   // A composition rectangle in memory coordinates
-  static function void rect_to_memory(afl_job job, int unsigned left, int unsigned top,
-                                      int unsigned right, int unsigned bottom,
-                                      output int unsigned memory_left,
-                                      output int unsigned memory_top,
-                                      output int unsigned memory_right,
-                                      output int unsigned memory_bottom);
+  static function void rect_to_memory(
+      afl_job job, int unsigned left, int unsigned top, int unsigned right, int unsigned bottom,
+      output int unsigned memory_left, output int unsigned memory_top,
+      output int unsigned memory_right, output int unsigned memory_bottom);
     int unsigned width;
     int unsigned height;
     memory_size(job, width, height);
@@ -137,11 +135,10 @@ class afl_out_layout;
   endfunction
 
   // Chroma columns and rows that hold a sample of the luma box
-  static function void chroma_box(afl_job job, int unsigned left, int unsigned top,
-                                  int unsigned right, int unsigned bottom,
-                                  output int unsigned chroma_left, output int unsigned chroma_top,
-                                  output int unsigned chroma_right,
-                                  output int unsigned chroma_bottom);
+  static function void chroma_box(
+      afl_job job, int unsigned left, int unsigned top, int unsigned right, int unsigned bottom,
+      output int unsigned chroma_left, output int unsigned chroma_top,
+      output int unsigned chroma_right, output int unsigned chroma_bottom);
     int unsigned shift_x = across(job);
     int unsigned shift_y = down(job);
     chroma_left = left >> shift_x;
@@ -166,9 +163,9 @@ class afl_out_layout;
       if (p != 0)
         chroma_box(job, left, top, right, bottom, plane_left, plane_top, plane_right, plane_bottom);
       for (int unsigned row = plane_top; row < plane_bottom; row++)
-      mem.add_guard($sformatf("%s output plane %0d row %0d", job.name, p, row),
-                    sample_address(job, p, plane_left, row),
-                    (plane_right - plane_left) * sample_size(job, p), AFL_ACCESS_WRITE);
+      mem.add_guard($sformatf("%s output plane %0d row %0d", job.name, p, row), sample_address(
+                    job, p, plane_left, row), (plane_right - plane_left) * sample_size(job, p),
+                    AFL_ACCESS_WRITE);
     end
   endfunction
 
@@ -262,10 +259,8 @@ class afl_out_layout;
 
     if (grid.first(key)) begin
       do begin
-        put_word(job, sample_address(job, 0, key % 65536, key / 65536), grid[key][1], written);
-      end while (grid.next(
-          key
-      ));
+          put_word(job, sample_address(job, 0, key % 65536, key / 65536), grid[key][1], written);
+          end while (grid.next(key));
     end
 
     memory_box(job, left, top, right, bottom);
@@ -275,7 +270,7 @@ class afl_out_layout;
     for (int unsigned kx = chroma_left; kx < chroma_right; kx++) begin
       members(across(job), job.out_siting_x, kx, left, right, columns);
       members(down(job), job.out_siting_y, ky, top, bottom, rows);
-      sum = '{0, 0, 0};
+      sum   = '{0, 0, 0};
       count = 0;
       foreach (rows[j])
       foreach (columns[i]) begin
@@ -303,8 +298,7 @@ class afl_out_layout;
         put_word(job, sample_address(job, 2, kx, ky), chroma[0], written);
       end else begin
         put_word(job, sample_address(job, 1, kx, ky), chroma[2], written);
-        put_word(job, afl_addr_t'(sample_address(job, 1, kx, ky) + pair_bytes), chroma[0],
-                 written);
+        put_word(job, afl_addr_t'(sample_address(job, 1, kx, ky) + pair_bytes), chroma[0], written);
       end
     end
   endfunction

@@ -138,7 +138,7 @@ virtual class afl_out_test extends afl_yuv_test;
       bottom = job.out_height;
     end
     across = transpose ? bottom - top : right - left;
-    down = transpose ? right - left : bottom - top;
+    down   = transpose ? right - left : bottom - top;
     job.make_layer(index, job.random_format(), src_x + across + $urandom_range(3, 0),
                    src_y + down + $urandom_range(2, 0), src_x, src_y, left, top, right - left,
                    bottom - top);
@@ -204,7 +204,9 @@ virtual class afl_out_test extends afl_yuv_test;
         afl_out_layout::chroma_box(job, box[0], box[1], box[2], box[3], plane_box[0], plane_box[1],
                                    plane_box[2], plane_box[3]);
       for (int unsigned row = plane_box[1]; row < plane_box[3] && shown < limit; row++)
-      for (int unsigned column = plane_box[0]; column < plane_box[2] && shown < limit; column++) begin
+      for (
+          int unsigned column = plane_box[0]; column < plane_box[2] && shown < limit; column++
+      ) begin
         afl_addr_t address = afl_out_layout::sample_address(job, p, column, row);
         string seen = "";
         string expected = "";
@@ -243,8 +245,7 @@ virtual class afl_out_test extends afl_yuv_test;
   function afl_job random_output_job(string job_name, bit [9:0] format, int unsigned max_width,
                                      int unsigned max_height);
     afl_job job = new_job(job_name);
-    bit across = afl_yuv_format::is_yuv(format) &&
-        afl_yuv_format::subsampling(format) != YUV_444;
+    bit across = afl_yuv_format::is_yuv(format) && afl_yuv_format::subsampling(format) != YUV_444;
     bit down = afl_yuv_format::is_yuv(format) && afl_yuv_format::subsampling(format) == YUV_420;
     int unsigned width = $urandom_range(max_width, 6);
     int unsigned height = $urandom_range(max_height, 4);
@@ -272,7 +273,8 @@ class afl_out_formats_test extends afl_out_test;
   virtual task run();
     bit [9:0] formats[$];
     output_formats(formats);
-    foreach (formats[i]) run_output_job(random_output_job(format_name(formats[i]), formats[i], 70, 36));
+    foreach (formats[i])
+      run_output_job(random_output_job(format_name(formats[i]), formats[i], 70, 36));
   endtask
 endclass
 
@@ -296,12 +298,10 @@ class afl_out_flip_transpose_test extends afl_out_test;
     };
     for (int unsigned flips = 0; flips < 16; flips++) begin
       bit [9:0] format = formats[flips%8];
-      afl_job job = new_job($sformatf(
-                            "%s, input flips %0d, output flips %0d",
-                            format_name(format),
-                            flips % 4,
-                            flips / 4
-                            ));
+      afl_job job = new_job(
+          $sformatf(
+              "%s, input flips %0d, output flips %0d", format_name(format), flips % 4, flips / 4)
+      );
       set_output(job, format, 40, 24, flips[2], flips[3], 1'b1);
       if (flips % 3 == 0) random_target(job, 1'b0);
       random_layer(job, 0, flips[0], flips[1], 1'b1);
@@ -333,6 +333,40 @@ class afl_out_stochastic_test extends afl_out_test;
     show_output_differences(job);
   endtask
 
+  // The hash and the rounding on values worked out by hand
+  function void check_examples();
+    int unsigned hashes[4][5] = '{
+        '{16'h0000, 0, 0, 0, 16'h2DC7},
+        '{16'h1234, 5, 7, 1, 16'hA1C8},
+        '{16'hFFFF, 16383, 16383, 3, 16'h5F9B},
+        '{16'hA5A5, 100, 37, 2, 16'hBC7A}
+    };
+    int unsigned codes[5][4] = '{
+        '{32767, 8, 16'h8000, 127},
+        '{32767, 8, 16'h8080, 128},
+        '{40000, 12, 16'h1234, 2499},
+        '{65535, 16, 16'hFFFF, 65535},
+        '{0, 10, 16'hFFFF, 0}
+    };
+    int unsigned halves[5][4] = '{
+        '{16'h3800, 8, 16'h8000, 128},
+        '{16'h3800, 8, 16'h7FFF, 127},
+        '{16'h3BFF, 10, 16'h7F00, 1022},
+        '{16'h3BFF, 10, 16'h8000, 1023},
+        '{16'h03FF, 16, 16'hFFFF, 4}
+    };
+    foreach (hashes[i])
+    afl_log::check(afl_out_layout::noise(16'(hashes[i][0]), hashes[i][1], hashes[i][2], hashes[i][3]
+                   ) == hashes[i][4], name, $sformatf("model: noise of example %0d", i));
+    foreach (codes[i])
+    afl_log::check(afl_out_layout::stochastic_code(codes[i][0], codes[i][1], 16'(codes[i][2])
+                   ) == codes[i][3], name, $sformatf("model: stochastic code of example %0d", i));
+    foreach (halves[i])
+    afl_log::check(afl_out_layout::stochastic_half(
+                   16'(halves[i][0]), halves[i][1], 16'(halves[i][2])) == halves[i][3], name,
+                   $sformatf("model: stochastic FP16 example %0d", i));
+  endfunction
+
   virtual task run();
     bit [9:0] formats[8] = '{
         FMT_A8R8G8B8,
@@ -344,9 +378,11 @@ class afl_out_stochastic_test extends afl_out_test;
         10'd117,
         10'd84
     };
+    check_examples();
     foreach (formats[i]) begin
-      afl_job job = random_output_job($sformatf(
-                                      "%s stochastic", format_name(formats[i])), formats[i], 48, 24);
+      afl_job job = random_output_job(
+          $sformatf("%s stochastic", format_name(formats[i])), formats[i], 48, 24
+      );
       afl_byte_map_t first;
       afl_addr_t address;
       int unsigned differ = 0;
@@ -356,7 +392,7 @@ class afl_out_stochastic_test extends afl_out_test;
       if (i % 2 == 1) begin
         afl_color_stim::random_output(job);
         job.color.oetf_en = 1'b1;
-        job.color.source = $urandom_range(1, 0) ? OUTHUB_OETF : OUTHUB_OCSC1;
+        job.color.source  = $urandom_range(1, 0) ? OUTHUB_OETF : OUTHUB_OCSC1;
       end
       run_output_job(job);
 
@@ -376,12 +412,9 @@ class afl_out_stochastic_test extends afl_out_test;
                        first.size()
                        ));
       else
-        afl_log::info(name, $sformatf(
-                      "%s: %0d of %0d bytes differ between the two seeds",
-                      job.name,
-                      differ,
-                      first.size()
-                      ));
+        afl_log::info(
+            name, $sformatf(
+            "%s: %0d of %0d bytes differ between the two seeds", job.name, differ, first.size()));
     end
   endtask
 endclass
@@ -399,10 +432,12 @@ class afl_out_partial_test extends afl_out_test;
   function void replace_planes(afl_job job);
     for (int unsigned p = 0; p < afl_out_layout::plane_count(job); p++) begin
       int unsigned tight = afl_out_layout::tight_pitch(job, p);
-      bit [31:0] pitch = 32'(tight + ((tight / 32) % 2 == 0 ? 32 : 0) +
-                             64 * $urandom_range(1, 0));
+      bit [31:0] pitch = 32'(tight + ((tight / 32) % 2 == 0 ? 32 : 0) + 64 * $urandom_range(1, 0));
       afl_addr_t address = afl_addr_t'(heap.alloc(
-          longint'(pitch) * afl_out_layout::plane_height(job, p) + 4096) + 32 * $urandom_range(127, 0));
+          longint'(pitch) * afl_out_layout::plane_height(job, p) + 4096
+      ) + 32 * $urandom_range(
+          127, 0
+      ));
       if ($urandom_range(2, 0) == 0) pitch = tight;
       if (p == 0) begin
         job.out_addr  = address;
@@ -448,16 +483,17 @@ class afl_out_partial_test extends afl_out_test;
     foreach (formats[i]) begin
       if (i % 5 != 0) continue;
       for (int unsigned flat = 0; flat < 2; flat++) begin
-        afl_job job = new_job($sformatf(
-                              "%s %s", format_name(formats[i]), flat ? "one row" : "one column"));
+        afl_job job = new_job(
+            $sformatf("%s %s", format_name(formats[i]), flat ? "one row" : "one column")
+        );
         int unsigned box[4];
         set_output(job, formats[i], 37, 9, 1'($urandom()), 1'($urandom()), 1'($urandom()));
         if (flat)
-          from_memory(job, 3, afl_out_layout::down(job) ? 8 : 5, 29, afl_out_layout::down(job) ? 9 : 6,
-                      box[0], box[1], box[2], box[3]);
+          from_memory(job, 3, afl_out_layout::down(job) ? 8 : 5, 29, afl_out_layout::down(job
+                      ) ? 9 : 6, box[0], box[1], box[2], box[3]);
         else
-          from_memory(job, afl_out_layout::across(job) ? 36 : 11, 0,
-                      afl_out_layout::across(job) ? 37 : 12, 9, box[0], box[1], box[2], box[3]);
+          from_memory(job, afl_out_layout::across(job) ? 36 : 11, 0, afl_out_layout::across(job
+                      ) ? 37 : 12, 9, box[0], box[1], box[2], box[3]);
         job.set_target(box[0], box[1], box[2], box[3]);
         random_layer(job, 0, 1'($urandom()), 1'($urandom()), 1'($urandom()));
         job.alpha_fill_slot = 4'd0;
@@ -479,11 +515,15 @@ class afl_out_yuv_ffmpeg_test extends afl_out_test;
   function void dump_planes(afl_job job, ref bit [7:0] bytes[$]);
     bytes.delete();
     for (int unsigned p = 0; p < afl_out_layout::plane_count(job); p++) begin
-      int unsigned row_bytes = afl_out_layout::plane_width(job, p) * afl_out_layout::sample_size(
-          job, p);
+      int unsigned row_bytes = afl_out_layout::plane_width(
+          job, p
+      ) * afl_out_layout::sample_size(
+          job, p
+      );
       for (int unsigned row = 0; row < afl_out_layout::plane_height(job, p); row++)
       for (int unsigned i = 0; i < row_bytes; i++)
-      bytes.push_back(env.mem.peek(afl_addr_t'(afl_out_layout::sample_address(job, p, 0, row) + i)));
+      bytes.push_back(env.mem.peek(afl_addr_t'(afl_out_layout::sample_address(job, p, 0, row) + i)
+                      ));
     end
   endfunction
 
@@ -495,17 +535,22 @@ class afl_out_yuv_ffmpeg_test extends afl_out_test;
     int unsigned bytes = afl_yuv_format::sample_bytes(job.out_format);
     afl_addr_t address = afl_out_layout::sample_address(job, plane, column, row);
     if (!planar && component == 2) address = afl_addr_t'(address + bytes);
-    return afl_yuv_format::value(job.out_format, {
-                                 bytes == 2 ? sb.image.read(afl_addr_t'(address + 1)) : 8'h00,
-                                 sb.image.read(address)
-                                 });
+    return afl_yuv_format::value(
+        job.out_format,
+        {
+          bytes == 2 ? sb.image.read(afl_addr_t'(address + 1)) : 8'h00, sb.image.read(address)
+        }
+    );
   endfunction
 
   task check_with_ffmpeg(afl_job job);
     string directory = "build";
     string stem;
-    string target = afl_yuv_format::subsampling(job.out_format) == YUV_444 ? "yuv444p16le" :
-        (afl_yuv_format::subsampling(job.out_format) == YUV_422 ? "yuv422p16le" : "yuv420p16le");
+    string target = afl_yuv_format::subsampling(
+        job.out_format
+    ) == YUV_444 ? "yuv444p16le" : (afl_yuv_format::subsampling(
+        job.out_format
+    ) == YUV_422 ? "yuv422p16le" : "yuv420p16le");
     string command;
     bit [7:0] bytes[$];
     bit [7:0] unpacked[$];
@@ -541,8 +586,11 @@ class afl_out_yuv_ffmpeg_test extends afl_out_test;
     end
     afl_yuv_planes::read_file({stem, ".p16"}, unpacked);
     for (int unsigned component = 0; component < 3; component++)
-    expected_size += 2 * afl_out_layout::plane_width(job, component == 0 ? 0 : 1) *
-        afl_out_layout::plane_height(job, component == 0 ? 0 : 1);
+      expected_size += 2 * afl_out_layout::plane_width(
+          job, component == 0 ? 0 : 1
+      ) * afl_out_layout::plane_height(
+          job, component == 0 ? 0 : 1
+      );
     if (unpacked.size() != expected_size) begin
       afl_log::error(name, $sformatf(
                      "%s: ffmpeg gave %0d bytes of %s, expected %0d",
@@ -558,7 +606,9 @@ class afl_out_yuv_ffmpeg_test extends afl_out_test;
     for (int unsigned component = 0; component < 3; component++) begin
       int unsigned plane = component == 0 ? 0 : 1;
       for (int unsigned row = 0; row < afl_out_layout::plane_height(job, plane); row++)
-      for (int unsigned column = 0; column < afl_out_layout::plane_width(job, plane); column++) begin
+      for (
+          int unsigned column = 0; column < afl_out_layout::plane_width(job, plane); column++
+      ) begin
         bit [15:0] sample = {unpacked[offset+1], unpacked[offset]};
         int unsigned code = model_code(job, component, column, row);
         offset += 2;
@@ -577,12 +627,10 @@ class afl_out_yuv_ffmpeg_test extends afl_out_test;
       end
     end
     if (mismatches != 0)
-      afl_log::error(name, $sformatf(
-                     "%s: %0d samples read by ffmpeg as %s differ from the model",
-                     job.name,
-                     mismatches,
-                     target
-                     ));
+      afl_log::error(
+          name, $sformatf(
+          "%s: %0d samples read by ffmpeg as %s differ from the model", job.name, mismatches, target
+          ));
     else
       afl_log::info(name, $sformatf(
                     "%s: ffmpeg's %s of the output matches the model", job.name, target));
@@ -627,11 +675,12 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
   endfunction
 
   virtual function void adjust_job(afl_job job, int unsigned frame);
-    job.weight_out = weights[0];
-    job.weight_tnr = weights[1];
+    job.weight_out   = weights[0];
+    job.weight_tnr   = weights[1];
     job.weight_alpha = weights[2];
-    afl_log::info(name, $sformatf(
-                  "%s: weights out %0d, TNR %0d, alpha %0d", job.name, weights[0], weights[1], weights[2]));
+    afl_log::info(
+        name, $sformatf(
+        "%s: weights out %0d, TNR %0d, alpha %0d", job.name, weights[0], weights[1], weights[2]));
   endfunction
 
   // An apron read may only start once every earlier write to its first word has its B
@@ -648,7 +697,7 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
       if (wr.rst_n !== 1'b1) continue;
       if (wr.awvalid === 1'b1 && !aw_waiting) begin
         aw_waiting = 1'b1;
-        aw_since = env.cycle();
+        aw_since   = env.cycle();
       end
       if (wr.awvalid === 1'b1 && wr.awready === 1'b1) begin
         aw_waiting = 1'b0;
@@ -658,12 +707,13 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
         b_cycle.push_back(0);
         pending[int'(wr.awid)].push_back(aw_start.size() - 1);
       end
-      if (wr.bvalid === 1'b1 && wr.bready === 1'b1 && pending.exists(int'(wr.bid)) &&
-          pending[int'(wr.bid)].size() != 0)
+      if (wr.bvalid === 1'b1 && wr.bready === 1'b1 && pending.exists(
+              int'(wr.bid)
+          ) && pending[int'(wr.bid)].size() != 0)
         b_cycle[pending[int'(wr.bid)].pop_front()] = env.cycle();
       if (rd.arvalid === 1'b1 && !ar_waiting) begin
         ar_waiting = 1'b1;
-        ar_since = env.cycle();
+        ar_since   = env.cycle();
       end
       if (rd.arvalid === 1'b1 && rd.arready === 1'b1) begin
         ar_waiting = 1'b0;
@@ -689,7 +739,14 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
   endtask
 
   virtual task run();
-    bit [2:0] sets[6][3] = '{'{4, 2, 1}, '{1, 1, 1}, '{7, 0, 0}, '{0, 7, 7}, '{1, 7, 0}, '{0, 0, 0}};
+    bit [2:0] sets[6][3] = '{
+        '{4, 2, 1},
+        '{1, 1, 1},
+        '{7, 0, 0},
+        '{0, 7, 7},
+        '{1, 7, 0},
+        '{0, 0, 0}
+    };
     bit [9:0] formats[$];
     if (num_slots == 4) begin
       run_small();
@@ -705,7 +762,8 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
     end
     afl_log::check(apron_reads > 0, name, "no apron read was seen");
     afl_log::info(name, $sformatf(
-                  "%0d apron reads checked against %0d write bursts", apron_reads, aw_start.size()));
+                  "%0d apron reads checked against %0d write bursts", apron_reads, aw_start.size()
+                  ));
   endtask
 
   // The small build has no TNR: output-only jobs of every plane count under each weight set
@@ -714,9 +772,9 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
     for (int unsigned i = 0; i < 8; i++) begin
       afl_job job = new_job($sformatf("weights %0d", i));
       job.make_copy(72 + 8 * i, 40, FMT_A8R8G8B8);
-      job.out_format = formats[i%4];
-      job.weight_out = 3'($urandom());
-      job.weight_tnr = 3'($urandom());
+      job.out_format   = formats[i%4];
+      job.weight_out   = 3'($urandom());
+      job.weight_tnr   = 3'($urandom());
       job.weight_alpha = 3'($urandom());
       if (i == 0) job.weight_out = 3'd0;
       afl_log::info(name, $sformatf(
