@@ -233,7 +233,14 @@ virtual class afl_out_test extends afl_yuv_test;
     end
   endfunction
 
+  // A failed job's bytes become the next job's starting point, so that each
+  // job is judged on its own writes
+  function void take_memory();
+    env.mem.snapshot(sb.image.expected);
+  endfunction
+
   task run_output_job(afl_job job);
+    take_memory();
     prepare(job);
     print_output(job);
     ring(job);
@@ -297,7 +304,7 @@ class afl_out_flip_transpose_test extends afl_out_test;
         10'd117
     };
     for (int unsigned flips = 0; flips < 16; flips++) begin
-      bit [9:0] format = formats[flips%8];
+      bit [9:0] format = formats[(2*flips+flips/4)%8];
       afl_job job = new_job(
           $sformatf(
               "%s, input flips %0d, output flips %0d", format_name(format), flips % 4, flips / 4)
@@ -323,6 +330,7 @@ class afl_out_stochastic_test extends afl_out_test;
   // The job again under another seed, on the same surfaces
   task rerun_with_seed(afl_job job, bit [15:0] seed);
     bit [7:0] descriptor[];
+    take_memory();
     job.out_seed = seed;
     job.tag = $urandom();
     job.pack(descriptor);
@@ -450,6 +458,7 @@ class afl_out_partial_test extends afl_out_test;
   endfunction
 
   task run_partial_job(afl_job job);
+    take_memory();
     job.place(heap);
     replace_planes(job);
     job.load(sb.image);
@@ -777,6 +786,7 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
       job.weight_tnr   = 3'($urandom());
       job.weight_alpha = 3'($urandom());
       if (i == 0) job.weight_out = 3'd0;
+      env.mem.snapshot(sb.image.expected);
       afl_log::info(name, $sformatf(
                     "%s: weights out %0d, TNR %0d, alpha %0d",
                     job.name,
