@@ -277,8 +277,60 @@ class afl_out_formats_test extends afl_out_test;
     super.new("out_formats");
   endfunction
 
+  // Chroma of a 2x2 luma block at every siting, planar 8-bit and semi-planar 10-bit
+  function void check_downsampling();
+    int unsigned sitings[5][2] = '{'{0, 0}, '{1, 1}, '{2, 2}, '{1, 0}, '{0, 2}};
+    int unsigned expected[5][2] = '{'{10, 100}, '{26, 102}, '{41, 104}, '{16, 101}, '{30, 102}};
+    int unsigned u[4] = '{10, 21, 30, 41};
+    int unsigned v[4] = '{100, 101, 102, 104};
+    afl_yuv_codes_t grid[int];
+    afl_byte_map_t written;
+    afl_job job = new_job("downsampling");
+    job.out_width  = 2;
+    job.out_height = 2;
+    job.set_target(0, 0, 2, 2);
+    job.out_addr = 40'h1000;
+    job.out_pitch = 32;
+    job.out_chroma_addr = '{40'h2000, 40'h3000};
+    job.out_chroma_pitch = '{32, 32};
+    for (int unsigned i = 0; i < 4; i++) grid[(i/2)*65536+i%2] = '{v[i], 7 * i, u[i]};
+    foreach (sitings[k]) begin
+      for (int unsigned planar = 0; planar < 2; planar++) begin
+        int unsigned seen[2];
+        job.out_format   = planar ? 10'd72 : 10'd81;
+        job.out_siting_x = 2'(sitings[k][0]);
+        job.out_siting_y = 2'(sitings[k][1]);
+        written.delete();
+        afl_out_layout::write_yuv(job, grid, written);
+        if (planar) seen = '{written[40'h2000], written[40'h3000]};
+        else
+          seen = '{
+              {written[40'h2001], written[40'h2000]} >> 6,
+              {written[40'h2003], written[40'h2002]} >> 6
+          };
+        afl_log::check(
+            seen[0] == expected[k][0] && seen[1] == expected[k][1] &&
+                       written.size() == (planar ? 6 : 12),
+            name, $sformatf(
+            "model: siting %0d/%0d of %s gives U %0d V %0d in %0d bytes, expected U %0d V %0d",
+            sitings[k][0],
+            sitings[k][1],
+            format_name(
+                job.out_format
+            ),
+            seen[0],
+            seen[1],
+            written.size(),
+            expected[k][0],
+            expected[k][1]
+            ));
+      end
+    end
+  endfunction
+
   virtual task run();
     bit [9:0] formats[$];
+    check_downsampling();
     output_formats(formats);
     foreach (formats[i])
       run_output_job(random_output_job(format_name(formats[i]), formats[i], 70, 36));
