@@ -10,6 +10,10 @@ class afl_tnr_cfg;
   bit [9:0] format = FMT_A8R8G8B8;
   bit [1:0] pad_mode;
   bit [1:0] round_mode = 2'd1;
+  // OutGRandomSeed of the job, for TnrOutGRoundMode 3
+  bit [15:0] seed;
+  // Mode 3 joins the random draw only where a test asks for it
+  static bit allow_stochastic = 1'b0;
   bit alpha_round;
   bit beta_round;
   bit [2:0] src_sel;
@@ -59,7 +63,7 @@ class afl_tnr_cfg;
     alpha_clip = $urandom_range(0, 1);
     format = formats[$urandom_range(0, 4)];
     pad_mode = 2'($urandom_range(0, 2));
-    round_mode = 2'($urandom_range(0, 2));
+    round_mode = 2'($urandom_range(0, allow_stochastic ? 3 : 2));
     alpha_round = $urandom_range(0, 1);
     beta_round = $urandom_range(0, 1);
     src_sel = sources[$urandom_range(0, 2)];
@@ -391,6 +395,9 @@ class afl_ref_tnr;
             ));
           o = clip(o, 0, 65535);
           if (cfg.round_mode == 2'd0) codes[c] = int'(longint'(o) * ((1 << bits) - 1) / 65535);
+          else if (cfg.round_mode == 2'd3)
+            codes[c] =
+                afl_out_layout::stochastic_code(o, bits, afl_out_layout::noise(cfg.seed, x, y, c));
           else codes[c] = int'((2 * longint'(o) * ((1 << bits) - 1) + 65535) / 131070);
         end
 

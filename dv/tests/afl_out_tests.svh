@@ -82,14 +82,29 @@ virtual class afl_out_test extends afl_yuv_test;
     job.tag = $urandom();
   endfunction
 
-  // [low, high) inside [0, size); with `paired` both ends even, or high at the image edge
+  // [low, high) inside [0, size); with `paired` both ends are even, so an odd
+  // size leaves the last position out
   static function void random_span(int unsigned size, bit paired, output int unsigned low,
                                    output int unsigned high);
-    low  = $urandom_range(size - 1, 0);
-    high = $urandom_range(size, low + 1);
-    if (!paired) return;
-    low &= ~1;
-    if (high != size) high = (high + 1) & ~1;
+    if (!paired) begin
+      low  = $urandom_range(size - 1, 0);
+      high = $urandom_range(size, low + 1);
+      return;
+    end
+    low  = 2 * $urandom_range(size / 2 - 1, 0);
+    high = 2 * $urandom_range(size / 2, low / 2 + 1);
+  endfunction
+
+  // The largest target with even memory edges on the subsampled axes
+  function void even_target(afl_job job);
+    int unsigned width;
+    int unsigned height;
+    int unsigned box[4];
+    afl_out_layout::memory_size(job, width, height);
+    if (afl_out_layout::across(job)) width &= ~1;
+    if (afl_out_layout::down(job)) height &= ~1;
+    from_memory(job, 0, 0, width, height, box[0], box[1], box[2], box[3]);
+    job.set_target(box[0], box[1], box[2], box[3]);
   endfunction
 
   // Target and now and then a sub-frame, drawn in memory coordinates
@@ -533,7 +548,7 @@ class afl_out_partial_test extends afl_out_test;
       case (i % 3)
         0: random_target(job, 1'b0);
         1: random_target(job, 1'b1);
-        default: ;
+        default: even_target(job);
       endcase
       random_layer(job, 0, 1'($urandom()), 1'($urandom()), 1'($urandom()));
       job.alpha_fill_slot = 4'd0;
@@ -549,12 +564,12 @@ class afl_out_partial_test extends afl_out_test;
         );
         int unsigned box[4];
         set_output(job, formats[i], 37, 9, 1'($urandom()), 1'($urandom()), 1'($urandom()));
-        if (flat)
-          from_memory(job, 3, afl_out_layout::down(job) ? 8 : 5, 29, afl_out_layout::down(job
-                      ) ? 9 : 6, box[0], box[1], box[2], box[3]);
-        else
-          from_memory(job, afl_out_layout::across(job) ? 36 : 11, 0, afl_out_layout::across(job
-                      ) ? 37 : 12, 9, box[0], box[1], box[2], box[3]);
+        if (flat && afl_out_layout::down(job))
+          from_memory(job, 4, 6, 30, 8, box[0], box[1], box[2], box[3]);
+        else if (flat) from_memory(job, 3, 5, 29, 6, box[0], box[1], box[2], box[3]);
+        else if (afl_out_layout::across(job))
+          from_memory(job, 34, 0, 36, 8, box[0], box[1], box[2], box[3]);
+        else from_memory(job, 11, 0, 12, 9, box[0], box[1], box[2], box[3]);
         job.set_target(box[0], box[1], box[2], box[3]);
         random_layer(job, 0, 1'($urandom()), 1'($urandom()), 1'($urandom()));
         job.alpha_fill_slot = 4'd0;
@@ -736,8 +751,9 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
   endfunction
 
   virtual function void adjust_job(afl_job job, int unsigned frame);
-    job.weight_out   = weights[0];
-    job.weight_tnr   = weights[1];
+    job.out_seed = 16'($urandom());
+    job.weight_out = weights[0];
+    job.weight_tnr = weights[1];
     job.weight_alpha = weights[2];
     afl_log::info(
         name, $sformatf(
@@ -813,6 +829,7 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
       run_small();
       return;
     end
+    afl_tnr_cfg::allow_stochastic = 1'b1;
     fork
       watch_order();
     join_none

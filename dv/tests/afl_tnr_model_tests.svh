@@ -159,6 +159,7 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
 
       // settings, with the format and pitches of the chain
       cfg.randomize_settings();
+      cfg.seed = job.out_seed;
       if (previous == null) begin
         cfg.pitch = (4 * width + 31) / 32 * 32 + 32 * $urandom_range(0, 1);
         cfg.alpha_pitch = (2 * width + 31) / 32 * 32 + 32 * $urandom_range(0, 1);
