@@ -269,6 +269,11 @@ class afl_job;
   bit [1:0] out_siting_x;
   bit [1:0] out_siting_y;
   bit [15:0] out_seed;
+  // Padded plane sizes of a YUV output in samples; 0 fits them to the image when placed
+  int unsigned out_luma_wpad;
+  int unsigned out_luma_hpad;
+  int unsigned out_chroma_wpad;
+  int unsigned out_chroma_hpad;
   bit [2:0] weight_out = 3'd4;
   bit [2:0] weight_tnr = 3'd2;
   bit [2:0] weight_alpha = 3'd1;

@@ -108,16 +108,36 @@ class afl_out_layout;
                        longint'(column) * sample_size(job, plane));
   endfunction
 
-  // Smallest pitch that holds a row of plane p
+  // Padded sizes of a YUV output's planes; an RGB plane is as large as the image
+  static function int unsigned padded_width(afl_job job, int unsigned plane);
+    if (!is_yuv(job)) return plane_width(job, plane);
+    return plane == 0 ? job.out_luma_wpad : job.out_chroma_wpad;
+  endfunction
+
+  static function int unsigned padded_height(afl_job job, int unsigned plane);
+    if (!is_yuv(job)) return plane_height(job, plane);
+    return plane == 0 ? job.out_luma_hpad : job.out_chroma_hpad;
+  endfunction
+
+  static function void fit_pads(afl_job job);
+    if (!is_yuv(job) || job.out_luma_wpad != 0) return;
+    job.out_luma_wpad = plane_width(job, 0);
+    job.out_luma_hpad = plane_height(job, 0);
+    job.out_chroma_wpad = plane_width(job, 1);
+    job.out_chroma_hpad = plane_height(job, 1);
+  endfunction
+
+  // Smallest pitch that holds a padded row of plane p
   static function int unsigned tight_pitch(afl_job job, int unsigned plane);
-    return (plane_width(job, plane) * sample_size(job, plane) + 31) / 32 * 32;
+    return (padded_width(job, plane) * sample_size(job, plane) + 31) / 32 * 32;
   endfunction
 
   // Plane 0 takes the one random draw that RGB jobs have always made
   static function void place(afl_job job, afl_heap heap);
+    fit_pads(job);
     for (int unsigned p = 0; p < plane_count(job); p++) begin
       bit [31:0] pitch = 32'(tight_pitch(job, p) + 32 * $urandom_range(2, 0));
-      afl_addr_t address = heap.alloc(longint'(pitch) * plane_height(job, p));
+      afl_addr_t address = heap.alloc(longint'(pitch) * padded_height(job, p));
       if (p == 0) begin
         job.out_pitch = pitch;
         job.out_addr  = address;
@@ -131,7 +151,7 @@ class afl_out_layout;
   // Plane contents before the job, every row up to its pitch
   static function void load(afl_job job, afl_image image);
     for (int unsigned p = 0; p < plane_count(job); p++)
-    image.fill_random(plane_addr(job, p), longint'(plane_pitch(job, p)) * plane_height(job, p));
+    image.fill_random(plane_addr(job, p), longint'(plane_pitch(job, p)) * padded_height(job, p));
   endfunction
 
   // Chroma columns and rows that hold a sample of the luma box

@@ -80,6 +80,14 @@ virtual class afl_out_test extends afl_yuv_test;
     job.background_b = job.random_half();
     job.set_target(0, 0, job.out_width, job.out_height);
     job.tag = $urandom();
+
+    // padded planes a little larger than the image
+    if (afl_yuv_format::is_yuv(format)) begin
+      job.out_luma_wpad   = width + $urandom_range(6, 0);
+      job.out_luma_hpad   = height + $urandom_range(2, 0);
+      job.out_chroma_wpad = afl_yuv_format::chroma_width(format, width) + $urandom_range(3, 0);
+      job.out_chroma_hpad = afl_yuv_format::chroma_height(format, height) + $urandom_range(2, 0);
+    end
   endfunction
 
   // [low, high) inside [0, size); with `paired` both ends are even, so an odd
@@ -509,7 +517,7 @@ class afl_out_partial_test extends afl_out_test;
       int unsigned tight = afl_out_layout::tight_pitch(job, p);
       bit [31:0] pitch = 32'(tight + ((tight / 32) % 2 == 0 ? 32 : 0) + 64 * $urandom_range(1, 0));
       afl_addr_t address = afl_addr_t'(heap.alloc(
-          longint'(pitch) * afl_out_layout::plane_height(job, p) + 4096
+          longint'(pitch) * afl_out_layout::padded_height(job, p) + 4096
       ) + 32 * $urandom_range(
           127, 0
       ));
@@ -738,6 +746,9 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
 
   // Write bursts by address: first cycle of awvalid, and of the B handshake
   longint unsigned aw_start[$];
+  longint unsigned aw_accepted[$];
+  longint unsigned releases[$];
+  int unsigned releases_checked = 0;
   afl_addr_t aw_first[$];
   afl_addr_t aw_last[$];
   longint unsigned b_cycle[$];
@@ -760,6 +771,99 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
         "%s: weights out %0d, TNR %0d, alpha %0d", job.name, weights[0], weights[1], weights[2]));
   endfunction
 
+  // Jobs in order, each with the index of its first write burst
+  afl_job jobs[$];
+  afl_tnr_cfg surfaces[$];
+  int unsigned first_burst[$];
+
+  virtual function void placed(afl_job job, afl_tnr_cfg cfg);
+    if (jobs.size() != 0) check_grants(jobs.size() - 1, aw_start.size());
+    jobs.push_back(job);
+    surfaces.push_back(cfg);
+    first_burst.push_back(aw_start.size());
+  endfunction
+
+  // Client of a write burst: 0 output, 1 TNR frame and apron, 2 alpha
+  function int client(int unsigned index, afl_addr_t address);
+    afl_job job = jobs[index];
+    afl_tnr_cfg cfg = surfaces[index];
+    if (address >= job.out_addr && address < job.out_addr + longint'(job.out_pitch) * job.out_height)
+      return 0;
+    if (address >= cfg.alpha_addr && address < cfg.alpha_addr + longint'(cfg.alpha_pitch) * job.out_height)
+      return 2;
+    return 1;
+  endfunction
+
+  // Runs of grants after each long AW stall. During the stall every client
+  // gathers bursts, so after the first run (which may have begun before the
+  // stall) the grant must pass to the next client in the order output, TNR,
+  // alpha, and that client may keep it for at most weight + 1 bursts, because
+  // the third client still has a burst ready. A release is judged only when the
+  // first three runs belong to three different clients.
+  function void check_grants(int unsigned index, int unsigned last);
+    afl_job job = jobs[index];
+    int unsigned limit[3];
+    int unsigned histogram[3][int unsigned];
+    limit = '{job.weight_out + 1, job.weight_tnr + 1, job.weight_alpha + 1};
+    foreach (releases[r]) begin
+      int unsigned start = last;
+      int owner[3];
+      int unsigned length[3];
+      int unsigned run = 0;
+      for (int unsigned i = first_burst[index]; i < last; i++)
+      if (aw_accepted[i] >= releases[r]) begin
+        start = i;
+        break;
+      end
+      if (start + 30 > last) continue;
+      owner  = '{-1, -1, -1};
+      length = '{0, 0, 0};
+      for (int unsigned i = start; i < last && run < 3; i++) begin
+        int current = client(index, aw_first[i]);
+        if (owner[run] >= 0 && current != owner[run]) run++;
+        if (run == 3) break;
+        owner[run] = current;
+        length[run]++;
+      end
+      if (run < 3 || owner[0] == owner[1] || owner[1] == owner[2] || owner[0] == owner[2]) continue;
+      releases_checked++;
+      if (histogram[owner[1]].exists(length[1])) histogram[owner[1]][length[1]]++;
+      else histogram[owner[1]][length[1]] = 1;
+      if (owner[1] != (owner[0] + 1) % 3 || length[1] > limit[owner[1]])
+        afl_log::error(name, $sformatf(
+                       "%s: after the AW stall that ended in cycle %0d client %0d got %0d bursts, then client %0d %0d bursts (weight %0d), then client %0d",
+                       job.name,
+                       releases[r],
+                       owner[0],
+                       length[0],
+                       owner[1],
+                       length[1],
+                       limit[owner[1]] - 1,
+                       owner[2]
+                       ));
+    end
+    for (int c = 0; c < 3; c++) begin
+      string runs = "";
+      int unsigned counts[int unsigned];
+      counts = histogram[c];
+      foreach (counts[n]) runs = {runs, $sformatf(" %0dx%0d", counts[n], n)};
+      afl_log::info(
+          name, $sformatf(
+          "%s: client %0d, weight %0d, runs after stalls:%s", job.name, c, limit[c] - 1, runs));
+    end
+  endfunction
+
+  // AW held off for 2,000 cycles now and then
+  task pulse_stalls();
+    forever begin
+      env.wait_cycles($urandom_range(1500, 600));
+      env.mem.awready_stall_pct = 100;
+      env.wait_cycles(2000);
+      env.mem.awready_stall_pct = 10;
+      releases.push_back(env.cycle());
+    end
+  endtask
+
   // An apron read may only start once every earlier write to its first word has its B
   task watch_order();
     virtual afl_axi_wr_vif wr = env.mem.wvif;
@@ -779,6 +883,7 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
       if (wr.awvalid === 1'b1 && wr.awready === 1'b1) begin
         aw_waiting = 1'b0;
         aw_start.push_back(aw_since);
+        aw_accepted.push_back(env.cycle());
         aw_first.push_back(afl_addr_t'(wr.awaddr) & ~afl_addr_t'(AFL_DW_BYTES - 1));
         aw_last.push_back(afl_addr_t'(aw_first[$] + (int'(wr.awlen) + 1) * AFL_DW_BYTES - 1));
         b_cycle.push_back(0);
@@ -829,16 +934,20 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
       run_small();
       return;
     end
-    afl_tnr_cfg::allow_stochastic = 1'b1;
+    afl_tnr_cfg::allow_stochastic = $test$plusargs("tnr_stochastic");
     fork
       watch_order();
+      pulse_stalls();
     join_none
     foreach (sets[i]) begin
       weights = sets[i];
       if (i == 5) foreach (weights[c]) weights[c] = 3'($urandom());
       run_chain($sformatf("weights %0d", i), i % 2 ? 130 : 96, i % 2 ? 70 : 64, 2, 1'b0);
     end
+    check_grants(jobs.size() - 1, aw_start.size());
     afl_log::check(apron_reads > 0, name, "no apron read was seen");
+    afl_log::check(releases_checked > 0, name, "no AW stall ended with all three clients waiting");
+    afl_log::info(name, $sformatf("%0d AW stalls judged", releases_checked));
     afl_log::info(name, $sformatf(
                   "%0d apron reads checked against %0d write bursts", apron_reads, aw_start.size()
                   ));
@@ -865,5 +974,106 @@ class afl_out_write_weights_test extends afl_tnr_model_test;
                     ));
       run_job(job);
     end
+  endtask
+endclass
+
+// ----------------------------------------------------------------------
+// Checks of YUV outputs: corners in memory coordinates, padded sizes, pitches,
+// siting and alpha fill, each next to a job that must run
+
+class afl_out_config_test extends afl_out_test;
+  function new();
+    super.new("out_config");
+  endfunction
+
+  function afl_job plain_job(string job_name, bit [9:0] format, int unsigned width,
+                             int unsigned height, bit flip_x = 1'b0, bit transpose = 1'b0);
+    afl_job job = new_job(job_name);
+    set_output(job, format, width, height, flip_x, 1'b0, transpose);
+    job.out_siting_x = 2'd1;
+    job.out_siting_y = 2'd1;
+    job.round_mode = 2'd2;
+    job.alpha_fill_mode = FILL_OPAQUE;
+    random_layer(job, 0, 1'b0, 1'b0, 1'b0);
+    job.alpha_fill_slot = 4'd0;
+    return job;
+  endfunction
+
+  task refuse(afl_job job, bit [7:0] code);
+    take_memory();
+    print_output(job);
+    run_config_error(job, code, 1'b0, 3'd0, 1'b1);
+  endtask
+
+  virtual task run();
+    afl_job job;
+
+    // a code outside the table
+    job = plain_job("format 62", 10'd62, 16, 8);
+    job.place(heap);
+    refuse(job, ERR_FORMAT);
+
+    // 4:2:2 with OutFlipX on an odd width: even composition edges land on odd memory columns
+    job = plain_job("nv16 flipped, even edges", 10'd63, 101, 6, 1'b1);
+    job.set_target(0, 0, 100, 6);
+    job.place(heap);
+    refuse(job, ERR_ODD_CORNER);
+    job = plain_job("nv16 flipped, odd edges", 10'd63, 101, 6, 1'b1);
+    job.set_target(1, 0, 101, 6);
+    run_output_job(job);
+
+    // transposed 4:2:2: composition rows become memory columns
+    job = plain_job("nv16 transposed, odd memory column", 10'd63, 12, 20, 1'b0, 1'b1);
+    job.set_target(0, 1, 20, 12);
+    job.place(heap);
+    refuse(job, ERR_ODD_CORNER);
+    job = plain_job("nv16 transposed, odd composition column", 10'd63, 12, 20, 1'b0, 1'b1);
+    job.set_target(3, 2, 19, 10);
+    run_output_job(job);
+
+    // sub-frame with an odd edge
+    job = plain_job("p010 odd sub-frame", 10'd81, 16, 8);
+    job.subframe_en = 1'b1;
+    {job.subframe_left, job.subframe_right, job.subframe_top, job.subframe_bottom} = {
+      16'd2, 16'd7, 16'd0, 16'd8
+    };
+    job.place(heap);
+    refuse(job, ERR_ODD_CORNER);
+
+    // padded sizes below the image
+    job = plain_job("nv12 luma pad", 10'd67, 16, 8);
+    job.out_luma_wpad = 15;
+    job.place(heap);
+    refuse(job, ERR_IMAGE_SIZE);
+    job = plain_job("yuv420p chroma pad", 10'd72, 16, 8);
+    job.out_chroma_hpad = 3;
+    job.place(heap);
+    refuse(job, ERR_IMAGE_SIZE);
+
+    // pitches and plane addresses
+    job = plain_job("p010 chroma pitch", 10'd81, 80, 8);
+    job.place(heap);
+    job.out_chroma_pitch[0] = 32'(afl_out_layout::tight_pitch(job, 1) - 32);
+    refuse(job, ERR_ALIGNMENT);
+    job = plain_job("yuv444p V plane address", 10'd69, 24, 8);
+    job.place(heap);
+    job.out_chroma_addr[1] = afl_addr_t'(job.out_chroma_addr[1] + 16);
+    refuse(job, ERR_ALIGNMENT);
+
+    // siting 3 counts only on a subsampled axis
+    job = plain_job("nv16 siting 3 on x", 10'd63, 16, 8);
+    job.out_siting_x = 2'd3;
+    job.place(heap);
+    refuse(job, ERR_RESERVED_ENUM);
+    job = plain_job("nv16 siting 3 on y", 10'd63, 16, 8);
+    job.out_siting_y = 2'd3;
+    run_output_job(job);
+
+    // no alpha to keep
+    job = plain_job("nv12 DESTINATION fill", 10'd67, 16, 8);
+    job.alpha_fill_mode = FILL_DESTINATION;
+    job.place(heap);
+    refuse(job, ERR_ALPHA_FILL);
+    run_small_job("good job after the checks");
   endtask
 endclass

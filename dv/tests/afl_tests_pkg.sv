@@ -107,6 +107,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_out_partial_test)
     `AFL_ADD_TEST(afl_out_yuv_ffmpeg_test)
     `AFL_ADD_TEST(afl_out_write_weights_test)
+    `AFL_ADD_TEST(afl_out_config_test)
 `endif
   endfunction
 

@@ -124,8 +124,11 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     end
   endfunction
 
-  // A test may change a frame's job before it is placed
+  // A test may change a frame's job before it is placed, and look at both once they are
   virtual function void adjust_job(afl_job job, int unsigned frame);
+  endfunction
+
+  virtual function void placed(afl_job job, afl_tnr_cfg cfg);
   endfunction
 
   task run_chain(string label, int unsigned width, int unsigned height, int unsigned frames,
@@ -179,6 +182,7 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
       end
       cfg.apron_addr = apron_addr;
       place_tnr(job, cfg);
+      placed(job, cfg);
 
       ring(job);
       check_report(job, END_DONE);
