@@ -27,6 +27,7 @@ package afl_tests_pkg;
   `include "afl_bandwidth_tests.svh"
   `include "afl_tap10_tests.svh"
   `include "afl_yuv_filter_tests.svh"
+  `include "afl_out_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -114,6 +115,13 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_yuv_conv_bypass_test)
     `AFL_ADD_TEST(afl_yuv_warp_test)
     `AFL_ADD_TEST(afl_yuv_warp_planar_test)
+    `AFL_ADD_TEST(afl_out_formats_test)
+    `AFL_ADD_TEST(afl_out_flip_transpose_test)
+    `AFL_ADD_TEST(afl_out_stochastic_test)
+    `AFL_ADD_TEST(afl_out_partial_test)
+    `AFL_ADD_TEST(afl_out_yuv_ffmpeg_test)
+    `AFL_ADD_TEST(afl_out_write_weights_test)
+    `AFL_ADD_TEST(afl_out_config_test)
 `endif
   endfunction
 

@@ -9,6 +9,8 @@ package afl_out_pkg;
   localparam int unsigned HUB_LATENCY = 1;
   localparam int unsigned QUANT_LATENCY = 3;
   localparam int unsigned CHROMA_LATENCY = 2;
+  localparam int unsigned DITHER_LATENCY = 4;
+  localparam int unsigned DITHER_COORD_W = 14;
   localparam int unsigned PACK_LATENCY = 2;
   localparam int unsigned COLOR_LATENCY = OCSC0_LATENCY + OETF_LATENCY + OCSC1_LATENCY;
   localparam int unsigned PIPE_LATENCY = COLOR_LATENCY + HUB_LATENCY + QUANT_LATENCY +
