@@ -219,9 +219,9 @@ module tb_afl_out_color;
     if (c.ctrl.flip_x) ox = memory_last_x(c) - ox;
     if (c.ctrl.flip_y) oy = memory_last_y(c) - oy;
     key = longint'(oy) * 65536 + longint'(ox);
-    yuv_code[key][0] = quantize(p.color[1], n, rm);
-    yuv_code[key][1] = quantize(p.color[2], n, rm);
-    yuv_code[key][2] = quantize(p.color[0], n, rm);
+    yuv_code[key][0] = quantize(p.color[1], n, rm, noise(c.random_seed, ox, oy, 1));
+    yuv_code[key][1] = quantize(p.color[2], n, rm, noise(c.random_seed, ox, oy, 2));
+    yuv_code[key][2] = quantize(p.color[0], n, rm, noise(c.random_seed, ox, oy, 0));
     expect_sample(c, 0, ox, oy, n > 8 ? 2 : 1, 32'(sample_word(f, yuv_code[key][0])));
   endtask
 
@@ -561,7 +561,8 @@ module tb_afl_out_color;
     c.fmt.chroma_loc_v = 2'($urandom_range(0, 2));
     f = out_format(c.fmt.pixel_format);
     c.alpha.fill_mode = ALPHA_FILL_OPAQUE;
-    c.ctrl.round_mode = afl_round_e'($urandom_range(0, 2));
+    c.ctrl.round_mode = afl_round_e'($urandom_range(0, 3));
+    c.random_seed = 16'($urandom());
     c.ctrl.transpose = $urandom_range(0, 1);
     c.ctrl.flip_x = $urandom_range(0, 1);
     c.ctrl.flip_y = $urandom_range(0, 1);
