@@ -622,8 +622,8 @@ per stage, each three xor-shifts and a 32-bit add.
 
 ``afl_out_addr`` applies output transpose and flips to addresses. The flips
 mirror within the memory image, which is the output image with its width and
-height swapped when transposed, and ``afl_out_color`` registers those two
-sizes once per job for the addresses and the noise. ``afl_out_pack`` packs
+height swapped when transposed, and ``afl_out_color`` keeps those two
+sizes in registers for the addresses and the noise. ``afl_out_pack`` packs
 bytes and strobes, and ``afl_out_emit`` merges lanes into 32-byte word
 segments for the write DMA and pulses ``tile_drained`` once per tile.
 
