@@ -595,6 +595,12 @@ class afl_job;
     put(image, D_OUT_OUTCHROMALOCHORIZ, D_OUT_OUTCHROMALOCHORIZ_LSB, 2, out_siting_x);
     put(image, D_OUT_OUTCHROMALOCVERT, D_OUT_OUTCHROMALOCVERT_LSB, 2, out_siting_y);
     put(image, D_OUT_OUTGRANDOMSEED, D_OUT_OUTGRANDOMSEED_LSB, 16, out_seed);
+    if (out_luma_wpad != 0) begin
+      put(image, D_OUT_OUTLUMASFCWPAD, D_OUT_OUTLUMASFCWPAD_LSB, 16, out_luma_wpad - 1);
+      put(image, D_OUT_OUTLUMASFCHPAD, D_OUT_OUTLUMASFCHPAD_LSB, 16, out_luma_hpad - 1);
+      put(image, D_OUT_OUTCHROMASFCWPAD, D_OUT_OUTCHROMASFCWPAD_LSB, 16, out_chroma_wpad - 1);
+      put(image, D_OUT_OUTCHROMASFCHPAD, D_OUT_OUTCHROMASFCHPAD_LSB, 16, out_chroma_hpad - 1);
+    end
     color.pack(image);
 
     // clear rectangles
@@ -739,6 +745,10 @@ class afl_job;
     out_siting_x = 2'(get(image, D_OUT_OUTCHROMALOCHORIZ, D_OUT_OUTCHROMALOCHORIZ_LSB, 2));
     out_siting_y = 2'(get(image, D_OUT_OUTCHROMALOCVERT, D_OUT_OUTCHROMALOCVERT_LSB, 2));
     out_seed = 16'(get(image, D_OUT_OUTGRANDOMSEED, D_OUT_OUTGRANDOMSEED_LSB, 16));
+    out_luma_wpad = int'(get(image, D_OUT_OUTLUMASFCWPAD, D_OUT_OUTLUMASFCWPAD_LSB, 16)) + 1;
+    out_luma_hpad = int'(get(image, D_OUT_OUTLUMASFCHPAD, D_OUT_OUTLUMASFCHPAD_LSB, 16)) + 1;
+    out_chroma_wpad = int'(get(image, D_OUT_OUTCHROMASFCWPAD, D_OUT_OUTCHROMASFCWPAD_LSB, 16)) + 1;
+    out_chroma_hpad = int'(get(image, D_OUT_OUTCHROMASFCHPAD, D_OUT_OUTCHROMASFCHPAD_LSB, 16)) + 1;
     weight_out = 3'(get(image, D_OUT_WEIGHTOUT, D_OUT_WEIGHTOUT_LSB, 3));
     weight_tnr = 3'(get(image, D_OUT_WEIGHTTNR, D_OUT_WEIGHTTNR_LSB, 3));
     weight_alpha = 3'(get(image, D_OUT_WEIGHTALPHA, D_OUT_WEIGHTALPHA_LSB, 3));
