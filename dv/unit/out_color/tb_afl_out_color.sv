@@ -1,9 +1,13 @@
 // Unit test of afl_out_color with a TNR tap sink
 module tb_afl_out_color;
   import afl_pkg::*;
+  import afl_out_pkg::afl_out_fmt_t;
+  import afl_out_pkg::out_format;
 
   localparam int unsigned TimeoutCycles = 3_000_000;
   localparam int unsigned Jobs = 40;
+  localparam int unsigned YuvJobs = 96;
+  localparam int unsigned YuvRateJobs = 48;
   localparam int unsigned MaxWidth = 200;
   localparam int unsigned MaxHeight = 90;
   localparam logic [15:0] Fp16One = 16'h3C00;
@@ -52,13 +56,36 @@ module tb_afl_out_color;
   // -------------------------------------------------------------------------
   // Reference model
   // -------------------------------------------------------------------------
+  // The output image is given in composition coordinates and lies transposed in memory
+  function automatic int unsigned memory_last_x(input afl_out_cfg_t c);
+    return c.ctrl.transpose ? c.img_height : c.img_width;
+  endfunction
+
+  function automatic int unsigned memory_last_y(input afl_out_cfg_t c);
+    return c.ctrl.transpose ? c.img_width : c.img_height;
+  endfunction
+
   function automatic int unsigned bytes_per_pixel(input afl_format_e format);
     return format == FMT_FP16_RGBA ? 8 : 4;
   endfunction
 
   // round(v (2^n - 1)) of an FP16 value clamped to [0, 1]
+  // Stochastic rounding noise of memory coordinates (x, y) and component c
+  function automatic int unsigned noise(input logic [15:0] seed, input int unsigned x,
+                                        input int unsigned y, input int unsigned c);
+    logic [31:0] h;
+    h = {14'(x), 14'(y), 2'(c), 2'b00} ^ {seed, seed};
+    for (int round = 0; round < 3; round++) begin
+      h = h ^ (h << 13);
+      h = h ^ (h >> 17);
+      h = h ^ (h << 5);
+      h = h + 32'h9E3779B9;
+    end
+    return h[31:16];
+  endfunction
+
   function automatic int unsigned quantize(input logic [15:0] value, input int unsigned n,
-                                           input int unsigned round_mode);
+                                           input int unsigned round_mode, input int unsigned r = 0);
     int unsigned exponent;
     longint unsigned mantissa;
     longint unsigned numerator;  // v = numerator / 2^24
@@ -85,6 +112,7 @@ module tb_afl_out_color;
     case (round_mode)
       1: if (rest >= half) whole++;
       2: if (rest > half || (rest == half && whole % 2 == 1)) whole++;
+      3: if (rest + (longint'(r) << 8) >= (longint'(1) << 24)) whole++;
       default: ;
     endcase
     return int'(whole);
@@ -141,6 +169,129 @@ module tb_afl_out_color;
   int unsigned written[longint unsigned];
   int errors;
 
+  // Quantized Y, U and V of a YUV job by memory position (row x 65536 + column)
+  int unsigned yuv_code[longint unsigned][3];
+
+  function automatic int unsigned depth_bits(input afl_out_fmt_t f);
+    case (f.depth)
+      afl_out_pkg::DEPTH_10: return 10;
+      afl_out_pkg::DEPTH_12: return 12;
+      afl_out_pkg::DEPTH_16: return 16;
+      default: return 8;
+    endcase
+  endfunction
+
+  // 16-bit sample word of a code
+  function automatic logic [15:0] sample_word(input afl_out_fmt_t f, input int unsigned value);
+    int unsigned n;
+    n = depth_bits(f);
+    return f.msb_aligned ? 16'(value << (16 - n)) : 16'(value);
+  endfunction
+
+  task automatic expect_sample(input afl_out_cfg_t c, input int unsigned plane,
+                               input int unsigned column, input int unsigned row,
+                               input int unsigned bytes, input logic [31:0] value);
+    longint unsigned addr;
+    if (c.ctrl.wr_disable) begin
+      return;
+    end
+    addr = longint'(c.plane_addr[plane]) + longint'(row) * longint'(c.plane_pitch[plane]) +
+        longint'(column * bytes);
+    for (int i = 0; i < bytes; i++) begin
+      expected_bytes[addr+i] = value[8*i+:8];
+    end
+  endtask
+
+  // Luma sample now, chroma once the job's pixels are known
+  task automatic record_yuv(input afl_out_cfg_t c, input int unsigned x, input int unsigned y,
+                            input afl_drain_pixel_t p);
+    afl_out_fmt_t f;
+    int unsigned ox;
+    int unsigned oy;
+    int unsigned n;
+    int unsigned rm;
+    longint unsigned key;
+    f  = out_format(c.fmt.pixel_format);
+    n  = depth_bits(f);
+    rm = c.ctrl.round_mode;
+    ox = c.ctrl.transpose ? y : x;
+    oy = c.ctrl.transpose ? x : y;
+    if (c.ctrl.flip_x) ox = memory_last_x(c) - ox;
+    if (c.ctrl.flip_y) oy = memory_last_y(c) - oy;
+    key = longint'(oy) * 65536 + longint'(ox);
+    yuv_code[key][0] = quantize(p.color[1], n, rm);
+    yuv_code[key][1] = quantize(p.color[2], n, rm);
+    yuv_code[key][2] = quantize(p.color[0], n, rm);
+    expect_sample(c, 0, ox, oy, n > 8 ? 2 : 1, 32'(sample_word(f, yuv_code[key][0])));
+  endtask
+
+  // Chroma samples from the codes of their luma pairs
+  task automatic expect_chroma(input afl_out_cfg_t c);
+    afl_out_fmt_t f;
+    int unsigned  n;
+    int unsigned  sub_x;
+    int unsigned  sub_y;
+    f = out_format(c.fmt.pixel_format);
+    n = depth_bits(f);
+    sub_x = f.sub_x;
+    sub_y = f.sub_y;
+    foreach (yuv_code[key]) begin
+      int unsigned ox;
+      int unsigned oy;
+      int unsigned result[2];
+      ox = int'(key % 65536);
+      oy = int'(key / 65536);
+      if ((sub_x && ox % 2 != 0) || (sub_y && oy % 2 != 0)) continue;
+      for (int comp = 0; comp < 2; comp++) begin
+        int unsigned rows  [2];
+        int unsigned value;
+        for (int j = 0; j <= int'(sub_y); j++) begin
+          int unsigned a;
+          int unsigned b;
+          longint unsigned first;
+          first = longint'(oy + j) * 65536 + ox;
+          if (!yuv_code.exists(first) || (sub_x && !yuv_code.exists(first + 1))) begin
+            errors++;
+            $error("pair of (%0d, %0d) not written", ox, oy + j);
+            continue;
+          end
+          a = yuv_code[first][comp+1];
+          b = sub_x ? yuv_code[first+1][comp+1] : a;
+          case (c.fmt.chroma_loc_h)
+            0: rows[j] = a;
+            1: rows[j] = a + b;
+            default: rows[j] = b;
+          endcase
+          if (!sub_x) rows[j] = a;
+        end
+        if (!sub_y) begin
+          value = rows[0];
+          if (sub_x && c.fmt.chroma_loc_h == 1) value = (value + 1) / 2;
+        end else begin
+          case (c.fmt.chroma_loc_v)
+            0: value = rows[0];
+            1: value = rows[0] + rows[1];
+            default: value = rows[1];
+          endcase
+          if (c.fmt.chroma_loc_h == 1 && c.fmt.chroma_loc_v == 1) value = (value + 2) / 4;
+          else if (c.fmt.chroma_loc_h == 1 || c.fmt.chroma_loc_v == 1) value = (value + 1) / 2;
+        end
+        result[comp] = value;
+      end
+      if (f.planar) begin
+        expect_sample(c, 1, ox >> sub_x, oy >> sub_y, n > 8 ? 2 : 1, 32'(sample_word(f, result[0]
+                      )));
+        expect_sample(c, 2, ox >> sub_x, oy >> sub_y, n > 8 ? 2 : 1, 32'(sample_word(f, result[1]
+                      )));
+      end else if (n == 8) begin
+        expect_sample(c, 1, ox >> sub_x, oy >> sub_y, 2, {16'd0, 8'(result[1]), 8'(result[0])});
+      end else begin
+        expect_sample(c, 1, ox >> sub_x, oy >> sub_y, 4, {
+                      sample_word(f, result[1]), sample_word(f, result[0])});
+      end
+    end
+  endtask
+
   task automatic expect_pixel(input afl_out_cfg_t c, input int unsigned x, input int unsigned y,
                               input afl_drain_pixel_t p);
     int unsigned ox;
@@ -156,10 +307,14 @@ module tb_afl_out_color;
     int unsigned a;
     int unsigned rm;
 
+    if (out_format(c.fmt.pixel_format).yuv) begin
+      record_yuv(c, x, y, p);
+      return;
+    end
     ox = c.ctrl.transpose ? y : x;
     oy = c.ctrl.transpose ? x : y;
-    if (c.ctrl.flip_x) ox = c.img_width - ox;
-    if (c.ctrl.flip_y) oy = c.img_height - oy;
+    if (c.ctrl.flip_x) ox = memory_last_x(c) - ox;
+    if (c.ctrl.flip_y) oy = memory_last_y(c) - oy;
     bpp = bytes_per_pixel(c.fmt.pixel_format);
     addr = longint'(c.plane_addr[0]) + longint'(oy) * longint'(c.plane_pitch[0]) + longint'(ox * bpp);
 
@@ -170,10 +325,10 @@ module tb_afl_out_color;
     keep = '1;
     bytes = '0;
     if (c.fmt.pixel_format == FMT_A2R10G10B10) begin
-      r = quantize(p.color[0], 10, rm);
-      g = quantize(p.color[1], 10, rm);
-      b = quantize(p.color[2], 10, rm);
-      a = quantize(alpha, 2, rm);
+      r = quantize(p.color[0], 10, rm, noise(c.random_seed, ox, oy, 0));
+      g = quantize(p.color[1], 10, rm, noise(c.random_seed, ox, oy, 1));
+      b = quantize(p.color[2], 10, rm, noise(c.random_seed, ox, oy, 2));
+      a = quantize(alpha, 2, rm, noise(c.random_seed, ox, oy, 3));
       bytes[31:0] = (a << 30) | (r << 20) | (g << 10) | b;
     end else if (c.fmt.pixel_format == FMT_FP16_RGBA) begin
       bytes = {
@@ -184,10 +339,10 @@ module tb_afl_out_color;
       };
       keep = c.alpha.fill_mode == ALPHA_FILL_DESTINATION ? 8'h3F : 8'hFF;
     end else begin
-      r = quantize(p.color[0], 8, rm);
-      g = quantize(p.color[1], 8, rm);
-      b = quantize(p.color[2], 8, rm);
-      a = quantize(alpha, 8, rm);
+      r = quantize(p.color[0], 8, rm, noise(c.random_seed, ox, oy, 0));
+      g = quantize(p.color[1], 8, rm, noise(c.random_seed, ox, oy, 1));
+      b = quantize(p.color[2], 8, rm, noise(c.random_seed, ox, oy, 2));
+      a = quantize(alpha, 8, rm, noise(c.random_seed, ox, oy, 3));
       case (c.fmt.pixel_format)
         FMT_A8R8G8B8: bytes[31:0] = {8'(a), 8'(r), 8'(g), 8'(b)};
         FMT_A8B8G8R8: bytes[31:0] = {8'(a), 8'(b), 8'(g), 8'(r)};
@@ -240,6 +395,7 @@ module tb_afl_out_color;
     tiles_x = (width + TILE_W - 1) / TILE_W;
     tiles_y = (height + TILE_H - 1) / TILE_H;
     drain_q.delete();
+    yuv_code.delete();
     tiles_expected = tiles_x * tiles_y;
     for (int ty = 0; ty < tiles_y; ty++) begin
       for (int tx = 0; tx < tiles_x; tx++) begin
@@ -298,6 +454,9 @@ module tb_afl_out_color;
     end
     drain_q[drain_q.size()-1].pos.job_last = 1'b1;
     quads_in_job = drain_q.size();
+    if (out_format(c.fmt.pixel_format).yuv) begin
+      expect_chroma(c);
+    end
   endtask
 
   function automatic afl_out_cfg_t random_cfg(input int job);
@@ -328,7 +487,8 @@ module tb_afl_out_color;
     if (c.fmt.pixel_format == FMT_A2R10G10B10 && c.alpha.fill_mode == ALPHA_FILL_DESTINATION) begin
       c.alpha.fill_mode = ALPHA_FILL_COMPOSITED;
     end
-    c.ctrl.round_mode = afl_round_e'($urandom_range(0, 2));
+    c.ctrl.round_mode = afl_round_e'($urandom_range(0, 3));
+    c.random_seed = 16'($urandom());
     c.ctrl.fp16_mode = afl_fp16_mode_e'($urandom_range(0, 2));
     c.ctrl.transpose = $urandom_range(0, 1);
     c.ctrl.flip_x = $urandom_range(0, 1);
@@ -337,13 +497,8 @@ module tb_afl_out_color;
     c.background.a = 16'($urandom());
     width = $urandom_range(8, MaxWidth);
     height = $urandom_range(4, MaxHeight);
-    if (c.ctrl.transpose) begin
-      c.img_width  = 16'(height - 1);
-      c.img_height = 16'(width - 1);
-    end else begin
-      c.img_width  = 16'(width - 1);
-      c.img_height = 16'(height - 1);
-    end
+    c.img_width = 16'(width - 1);
+    c.img_height = 16'(height - 1);
     // Target in composition coordinates
     c.target.left = 16'($urandom_range(0, width - 1));
     c.target.right = 16'($urandom_range(c.target.left + 1, width));
@@ -351,7 +506,100 @@ module tb_afl_out_color;
     c.target.bottom = 16'($urandom_range(c.target.top + 1, height));
     bpp = bytes_per_pixel(c.fmt.pixel_format);
     c.plane_addr[0] = 64'(32 * $urandom_range(1, 4096)) + 64'h1_0000_0000;
-    c.plane_pitch[0] = 32 * (((c.img_width + 1) * bpp + 31) / 32 + $urandom_range(0, 3));
+    c.plane_pitch[0] = 32 * (((memory_last_x(c) + 1) * bpp + 31) / 32 + $urandom_range(0, 3));
+    return c;
+  endfunction
+
+  // Edges of one axis with the parity that a subsampled memory axis needs
+  function automatic void even_edges(inout logic [15:0] low, inout logic [15:0] high,
+                                     input int unsigned size, input int unsigned parity);
+    if (low % 2 != parity) low = low + 1;
+    if (high % 2 != parity) high = high - 1;
+    if (high <= low || high > size) begin
+      low  = 16'(parity);
+      high = 16'(parity + 2);
+    end
+  endfunction
+
+  function automatic afl_out_cfg_t random_yuv_cfg(input int job);
+    afl_out_cfg_t c;
+    afl_out_fmt_t f;
+    afl_format_e  formats  [24];
+    int unsigned  width;
+    int unsigned  height;
+    int unsigned  x_parity;
+    int unsigned  y_parity;
+    formats = '{
+        FMT_Y8_UV8_444,
+        FMT_Y8_UV8_422,
+        FMT_Y8_UV8_420,
+        FMT_Y8_U8_V8_444,
+        FMT_Y8_U8_V8_422,
+        FMT_Y8_U8_V8_420,
+        FMT_Y10_UV10_444,
+        FMT_Y10_UV10_422,
+        FMT_Y10_UV10_420,
+        FMT_Y10_U10_V10_444,
+        FMT_Y10_U10_V10_422,
+        FMT_Y10_U10_V10_420,
+        FMT_Y12_UV12_444,
+        FMT_Y12_UV12_422,
+        FMT_Y12_UV12_420,
+        FMT_Y12_U12_V12_444,
+        FMT_Y12_U12_V12_422,
+        FMT_Y12_U12_V12_420,
+        FMT_Y16_VU16_444,
+        FMT_Y16_VU16_422,
+        FMT_Y16_VU16_420,
+        FMT_Y16_U16_V16_444,
+        FMT_Y16_U16_V16_422,
+        FMT_Y16_U16_V16_420
+    };
+    c = '0;
+    c.fmt.pixel_format = formats[job%24];
+    c.fmt.chroma_loc_h = 2'($urandom_range(0, 2));
+    c.fmt.chroma_loc_v = 2'($urandom_range(0, 2));
+    f = out_format(c.fmt.pixel_format);
+    c.alpha.fill_mode = ALPHA_FILL_OPAQUE;
+    c.ctrl.round_mode = afl_round_e'($urandom_range(0, 2));
+    c.ctrl.transpose = $urandom_range(0, 1);
+    c.ctrl.flip_x = $urandom_range(0, 1);
+    c.ctrl.flip_y = $urandom_range(0, 1);
+    c.ctrl.wr_disable = $urandom_range(0, 23) == 0;
+    width = $urandom_range(4, MaxWidth);
+    height = $urandom_range(4, MaxHeight);
+    c.img_width = 16'(width - 1);
+    c.img_height = 16'(height - 1);
+    c.target.left = 16'($urandom_range(0, width - 1));
+    c.target.right = 16'($urandom_range(c.target.left + 1, width));
+    c.target.top = 16'($urandom_range(0, height - 1));
+    c.target.bottom = 16'($urandom_range(c.target.top + 1, height));
+    if ($urandom_range(0, 3) == 0) begin
+      c.target = '{left: 16'd0, right: 16'(width), top: 16'd0, bottom: 16'(height)};
+    end
+
+    // Even corners in memory coordinates
+    x_parity = c.ctrl.flip_x ? (memory_last_x(c) + 1) % 2 : 0;
+    y_parity = c.ctrl.flip_y ? (memory_last_y(c) + 1) % 2 : 0;
+    if (f.sub_x) begin
+      if (c.ctrl.transpose) even_edges(c.target.top, c.target.bottom, height, x_parity);
+      else even_edges(c.target.left, c.target.right, width, x_parity);
+    end
+    if (f.sub_y) begin
+      if (c.ctrl.transpose) even_edges(c.target.left, c.target.right, width, y_parity);
+      else even_edges(c.target.top, c.target.bottom, height, y_parity);
+    end
+
+    // Planes apart, pitches of a row and up to three more words
+    for (int p = 0; p < 3; p++) begin
+      int unsigned columns;
+      int unsigned bytes_log2;
+      columns = p > 0 && f.sub_x ? (memory_last_x(c) + 2) / 2 : memory_last_x(c) + 1;
+      bytes_log2 = p == 0 ? f.luma_bytes_log2 : f.chroma_bytes_log2;
+      c.plane_addr[p] = 64'h1_0000_0000 + 64'(p) * 64'h1000_0000 +
+          64'(32 * $urandom_range(0, 4096));
+      c.plane_pitch[p] = 32 * (((columns << bytes_log2) + 31) / 32 + $urandom_range(0, 3));
+    end
     return c;
   endfunction
 
@@ -439,6 +687,7 @@ module tb_afl_out_color;
     automatic int unsigned start_cycle;
     automatic int unsigned cycles;
     automatic longint unsigned missing;
+    automatic logic full_rate;
 
     errors = 0;
     tiles_drained = 0;
@@ -453,9 +702,10 @@ module tb_afl_out_color;
     repeat (8) @(posedge clk);
     rst_n = 1'b1;
 
-    for (int job = 0; job < Jobs; job++) begin
-      c = random_cfg(job);
+    for (int job = 0; job < Jobs + YuvJobs; job++) begin
+      c = job < Jobs ? random_cfg(job) : random_yuv_cfg(job - Jobs);
       // Full-rate job for the throughput check
+      full_rate = job == 0 || (job >= Jobs && job < Jobs + YuvRateJobs);
       if (job == 0) begin
         c.fmt.pixel_format = FMT_A8R8G8B8;
         c.ctrl.transpose = 1'b0;
@@ -466,16 +716,27 @@ module tb_afl_out_color;
         c.target = '{left: 16'd3, right: 16'd189, top: 16'd0, bottom: 16'd64};
         c.plane_pitch[0] = 32 * 24;
       end
+      // Every YUV format at full rate along rows and down columns
+      if (job >= Jobs && job < Jobs + YuvRateJobs) begin
+        c.ctrl.transpose = (job - Jobs) / 24;
+        c.ctrl.flip_x = 1'b1;
+        c.ctrl.flip_y = (job - Jobs) / 2 % 2;
+        c.ctrl.wr_disable = 1'b0;
+        c.img_width = 16'd191;
+        c.img_height = 16'd63;
+        c.target = '{left: 16'd2, right: 16'd190, top: 16'd2, bottom: 16'd62};
+        for (int p = 0; p < 3; p++) c.plane_pitch[p] = 32 * 24;
+      end
       expected_bytes.delete();
       written.delete();
       @(negedge clk);
       cfg.cfg.out = c;
-      cfg.cfg.tnr.ctrl.enable = job % 7 == 3;
+      cfg.cfg.tnr.ctrl.enable = !full_rate && job % 7 == 3;
       repeat (4) @(negedge clk);
       build_job(c);
       tiles_drained = 0;
-      drain_rate = job == 0 ? 100 : $urandom_range(30, 100);
-      ready_rate = job == 0 ? 100 : $urandom_range(20, 100);
+      drain_rate = full_rate ? 100 : $urandom_range(30, 100);
+      ready_rate = full_rate ? 100 : $urandom_range(20, 100);
       start_cycle = $time / 10;
       while (tiles_drained < tiles_expected) @(posedge clk);
       cycles = $time / 10 - start_cycle;
@@ -492,9 +753,9 @@ module tb_afl_out_color;
         errors++;
         $error("job %0d: %0d bytes not written", job, missing);
       end
-      if (job == 0 && cycles > quads_in_job + quads_in_job / 16 + 60) begin
+      if (full_rate && cycles > quads_in_job + quads_in_job / 16 + 60) begin
         errors++;
-        $error("job 0: %0d quads took %0d cycles", quads_in_job, cycles);
+        $error("job %0d: %0d quads took %0d cycles", job, quads_in_job, cycles);
       end
       $display(
           "job %0d: format %0d fill %0d round %0d transpose %0d flip %0d%0d, %0d quads in %0d cycles",
