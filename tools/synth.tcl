@@ -65,6 +65,13 @@ foreach name [lsort -unique [string trim $defines]] {
 }
 read_rtl -top $top -ignore_assertions {*}$define_words {*}$files
 
+# Modules built once and placed in every instance, so that a unit with many
+# copies of one flop array does not rebuild each copy
+set kept [setting SYN_KEEP " "]
+if {[string trim $kept] ne ""} {
+  set_keep_hierarchy -ports {*}$kept
+}
+
 set_dont_use [setting SYN_DONT_USE]
 set_design_rules -same_polarity
 read_sdc [setting SYN_SDC]
@@ -75,6 +82,7 @@ report_results
 report_memories
 report_checks -path_count 20 -format end
 report_checks
+report_estimate -path_count 2
 write_netlist $out/netlist.v
 
 # Summary
@@ -149,7 +157,10 @@ set area 0.0
 set macro_area 0.0
 set cell_count 0
 array set macros {}
-foreach cell [get_cells *] {
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
   set cell_area [get_property $cell area]
   set area [expr {$area + $cell_area}]
   incr cell_count

@@ -9,7 +9,7 @@ import re
 import sys
 
 RESULT = re.compile(r"\[FLOW-040\] .* the clock of \d+ ps is (met with (\d+) ps to spare|missed by (\d+) ps)")
-LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?);")
+LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[;,]")
 
 
 def plain(name):

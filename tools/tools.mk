@@ -25,14 +25,14 @@ tools-check:
 	@echo "tools: all present"
 
 # synth_run(top, folder, sources): synthesis of one top with SYNTH_LIBS
-# (cells first, macros last), SYNTH_DONT_USE and SYNTH_SDC; the folder gets
+# (cells first, macros last), SYNTH_DONT_USE, SYNTH_SDC and SYNTH_KEEP; the folder gets
 # the netlist, the log and summary.txt for the report
 SYNTH_CMD ?= gatesyn tools/synth.tcl
 SYNTH_THREADS ?= 2
 define synth_run
 	@mkdir -p $(2)
 	@TMPDIR=/tmp SYN_TOP='$(1)' SYN_OUT='$(2)' SYN_SOURCES='$(3)' SYN_LIBS='$(SYNTH_LIBS)' \
-	  SYN_DONT_USE='$(SYNTH_DONT_USE)' SYN_SDC='$(SYNTH_SDC)' SYN_THREADS='$(SYNTH_THREADS)' \
+	  SYN_DONT_USE='$(SYNTH_DONT_USE)' SYN_SDC='$(SYNTH_SDC)' SYN_KEEP='$(SYNTH_KEEP)' SYN_THREADS='$(SYNTH_THREADS)' \
 	  $(SYNTH_CMD) > $(2)/synth.log 2>&1 || { tail -n 20 $(2)/synth.log; exit 1; }
 	@$(PYTHON) tools/synth_estimate.py $(2)
 	@echo "synth $(1): slack $$(sed -n 's/^estimate_ps //p' $(2)/summary.txt) ps"
