@@ -58,6 +58,9 @@ SYNTH_CELL_LIBS = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_21112
 SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(sort $(wildcard $(SYNTH_LIB_DIR)/fake*.lib))
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC = syn/afl_vpp.sdc
+# Built once and placed in every copy: the input colour LUT banks hold 112
+# copies of one flop array, 56 in the small build
+SYNTH_KEEP = $(if $(filter in_color top,$*),afl_ram_nr1w)
 SYNTH_UNITS ?= frontend sched geom planes cache rd_dma unpack resampler in_color blender tnr out_color wr_dma
 SYNTH_RUNS ?= $(addprefix large-,$(SYNTH_UNITS)) small-top
 
