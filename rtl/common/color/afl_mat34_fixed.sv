@@ -1,10 +1,11 @@
 // 3x4 matrix on signed fixed-point components with S5.16 coefficients
 //
 // Each coefficient is split into a signed upper and an unsigned lower half so
-// that a product is two narrow multiplies, recombined in the next stage. The
-// three products and the offset are summed exactly, rounded half up at 2^-16
-// and saturated to the component width. A bypassed item leaves with its
-// input, after the same latency.
+// that a product is two narrow multiplies. The six half products, the offset
+// and the rounding half are summed exactly in carry-save form, the final add
+// is split over two stages, and the sum is rounded half up at 2^-16 and
+// saturated to the component width. A bypassed item leaves with its input,
+// after the same latency.
 module afl_mat34_fixed #(
     parameter int unsigned W = 20
 ) (
@@ -43,41 +44,71 @@ module afl_mat34_fixed #(
     end
   end
 
-  // Stage 2: whole products
-  logic signed [ProductW-1:0] product_q[3][3];
-  logic signed [31:0] offset_q2[3];
+  // Stage 2: carry-save sum of the six half products, the offset and the
+  // rounding half, so that no stage holds an add of the full sum width
+  localparam int unsigned Terms = 7;
+  localparam int unsigned LowW = SumW / 2;
+  localparam int unsigned HighW = SumW - LowW;
+
+  function automatic logic [1:0][SumW-1:0] compress(
+      input logic [SumW-1:0] a, input logic [SumW-1:0] b, input logic [SumW-1:0] c);
+    logic [1:0][SumW-1:0] result;
+    result[0] = a ^ b ^ c;
+    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  logic [2:0][SumW-1:0] save_sum_q;
+  logic [2:0][SumW-1:0] save_carry_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
       for (int row = 0; row < 3; row++) begin
+        logic [Terms-1:0][SumW-1:0] term;
+        logic [1:0][SumW-1:0] level1a;
+        logic [1:0][SumW-1:0] level1b;
+        logic [1:0][SumW-1:0] level2;
+        logic [1:0][SumW-1:0] level3;
+        logic [1:0][SumW-1:0] level4;
         for (int col = 0; col < 3; col++) begin
-          product_q[row][col] <= (ProductW'(high_q[row][col]) <<< HalfW) + ProductW'(low_q[row][col]);
+          term[2*col]   = SumW'(high_q[row][col]) << HalfW;
+          term[2*col+1] = SumW'(low_q[row][col]);
         end
-        offset_q2[row] <= offset_q[row];
+        term[6] = (SumW'(offset_q[row]) << HalfW) + SumW'(32768);
+        level1a = compress(term[0], term[1], term[2]);
+        level1b = compress(term[3], term[4], term[5]);
+        level2  = compress(level1a[0], level1a[1], level1b[0]);
+        level3  = compress(level2[0], level2[1], level1b[1]);
+        level4  = compress(level3[0], level3[1], term[6]);
+        save_sum_q[row]   <= level4[0];
+        save_carry_q[row] <= level4[1];
       end
     end
   end
 
-  // Stage 3: pairs
-  logic signed [SumW-1:0] pair0_q[3];
-  logic signed [SumW-1:0] pair1_q[3];
+  // Stage 3: low half of the sum, the high halves held
+  logic [2:0][LowW:0] low_sum_q;
+  logic [2:0][HighW-1:0] high_sum_q;
+  logic [2:0][HighW-1:0] high_carry_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
       for (int row = 0; row < 3; row++) begin
-        pair0_q[row] <= SumW'(product_q[row][0]) + SumW'(product_q[row][1]);
-        pair1_q[row] <= SumW'(product_q[row][2]) + (SumW'(offset_q2[row]) <<< HalfW);
+        low_sum_q[row] <= (LowW + 1)'(save_sum_q[row][LowW-1:0]) + (LowW + 1)'(save_carry_q[row][LowW-1:0]);
+        high_sum_q[row] <= save_sum_q[row][SumW-1:LowW];
+        high_carry_q[row] <= save_carry_q[row][SumW-1:LowW];
       end
     end
   end
 
-  // Stage 4: sum
+  // Stage 4: high half with the low half's carry
   logic signed [SumW-1:0] sum_q[3];
 
   always_ff @(posedge clk) begin
     if (en) begin
       for (int row = 0; row < 3; row++) begin
-        sum_q[row] <= pair0_q[row] + pair1_q[row];
+        sum_q[row][LowW-1:0] <= low_sum_q[row][LowW-1:0];
+        sum_q[row][SumW-1:LowW] <= high_sum_q[row] + high_carry_q[row] + HighW'(low_sum_q[row][LowW]);
       end
     end
   end
@@ -87,7 +118,7 @@ module afl_mat34_fixed #(
 
   always_comb begin
     for (int row = 0; row < 3; row++) begin
-      rounded[row] = (sum_q[row] + SumW'(32768)) >>> HalfW;
+      rounded[row] = sum_q[row] >>> HalfW;
     end
   end
 
