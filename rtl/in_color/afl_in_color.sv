@@ -59,10 +59,6 @@ module afl_in_color (
 
   afl_slot_cfg_t seg_cfg[Segments];
 
-  for (genvar k = 0; k < Segments; k++) begin : g_cfg
-    assign seg_cfg[k] = cfg.cfg.slot[seg_side[k].quad.slot];
-  end
-
   // -------------------------------------------------------------------------
   // Input and working-set grant
   // -------------------------------------------------------------------------
@@ -103,6 +99,25 @@ module afl_in_color (
     for (int s = 0; s < NUM_SLOTS; s++) begin
       needs[s] = cfg.cfg.slot[s].ctrl.enable &&
           (cfg.cfg.slot[s].ctrl.eotf_en || cfg.cfg.slot[s].ctrl.tone_map_en);
+    end
+  end
+
+  // Slot settings of each segment, picked as its item enters. The matrices
+  // and curve settings then come from registers instead of through an
+  // eight-way slot select in front of the first multiply.
+  for (genvar k = 0; k < Segments; k++) begin : g_cfg
+    logic [SLOT_W-1:0] entering_slot;
+
+    if (k == 0) begin : g_first
+      assign entering_slot = skid_item.quad.slot;
+    end else begin : g_next
+      assign entering_slot = pre_side[k-1].quad.slot;
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        seg_cfg[k] <= cfg.cfg.slot[entering_slot];
+      end
     end
   end
 
