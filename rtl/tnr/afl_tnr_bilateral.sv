@@ -110,19 +110,29 @@ module afl_tnr_bilateral
     end
   end
 
-  // 5: totals
-  logic [29:0] sum_q[5:10];
+  // 5: totals, the value sum in carry-save form
+  function automatic logic [1:0][29:0] compress(input logic [29:0] a, input logic [29:0] b,
+                                                input logic [29:0] c);
+    logic [1:0][29:0] result;
+    result[0] = a ^ b ^ c;
+    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  logic [1:0][29:0] save_q;
+  logic [29:0] sum_q[6:10];
   logic [12:0] weight_total_q;
   always_ff @(posedge clk) begin
-    logic [29:0] sum;
+    logic [1:0][29:0] level1;
+    logic [1:0][29:0] level2;
     logic [12:0] weight_sum;
-    sum = '0;
     weight_sum = '0;
     for (int g = 0; g < 5; g++) begin
-      sum = sum + 30'(part_q[g]);
       weight_sum = weight_sum + 13'(weight_part_q[g]);
     end
-    sum_q[5] <= sum;
+    level1 = compress(30'(part_q[0]), 30'(part_q[1]), 30'(part_q[2]));
+    level2 = compress(level1[0], level1[1], 30'(part_q[3]));
+    save_q <= compress(level2[0], level2[1], 30'(part_q[4]));
     weight_total_q <= weight_sum;
   end
 
@@ -141,7 +151,7 @@ module afl_tnr_bilateral
     exponent_q[6] <= exponent;
     normal_q <= weight_total_q << (4'd12 - exponent);
     empty_q[6] <= weight_total_q == '0;
-    sum_q[6] <= sum_q[5];
+    sum_q[6] <= save_q[0] + save_q[1];
     for (int s = 7; s <= 10; s++) begin
       exponent_q[s] <= exponent_q[s-1];
       empty_q[s] <= empty_q[s-1];
