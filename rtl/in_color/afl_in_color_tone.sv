@@ -82,26 +82,27 @@ module afl_in_color_tone
       .out_value(mapped)
   );
 
-  // Stage 1: clamp I, choose the region and the blend weight
+  // Stage 1: clamp I, choose the region and the gap of the blend weight
   item_t item_q[Latency-1];
   logic [23:0] clamped_q[FactorStart];
+  logic [16:0] gap_q;
+  logic [24:0] inverse_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
       logic [P_W-1:0] intensity;
       logic [13:0] x;
       logic [23:0] clamped;
-      logic [16:0] low_gap;
-      logic [16:0] high_gap;
-      logic [41:0] low_product;
-      logic [41:0] high_product;
       intensity = in_value[1];
       clamped = intensity[P_W-1] ? '0 : intensity[P_W-2:24] != '0 ? TopValue : intensity[23:0];
       x = clamped[23:10];
-      low_gap = 17'(x) - 17'(tone.lt_end);
-      high_gap = 17'(x) - 17'(tone.mt_end);
-      low_product = 42'(low_gap) * 42'(gap_inverse[0]);
-      high_product = 42'(high_gap) * 42'(gap_inverse[1]);
+      if (16'(x) < tone.mt_start) begin
+        gap_q <= 17'(x) - 17'(tone.lt_end);
+        inverse_q <= gap_inverse[0];
+      end else begin
+        gap_q <= 17'(x) - 17'(tone.mt_end);
+        inverse_q <= gap_inverse[1];
+      end
       item_q[0].enable <= enable;
       item_q[0].value  <= in_value;
       item_q[0].mode   <= tone.cc_mode;
@@ -117,16 +118,19 @@ module afl_in_color_tone
       end else begin
         item_q[0].pick <= PICK_HIGH;
       end
-      item_q[0].blend <= 16'((16'(x) < tone.mt_start ? low_product : high_product) >> 8);
+      item_q[0].blend <= '0;
       clamped_q[0] <= clamped;
     end
   end
 
+  // Stage 2 takes the blend weight, which a slot-selected inverse and the
+  // gap subtract leave no room for in stage 1.
   always_ff @(posedge clk) begin
     if (en) begin
       for (int s = 1; s < Latency - 1; s++) begin
         item_q[s] <= item_q[s-1];
       end
+      item_q[1].blend <= 16'((42'(gap_q) * 42'(inverse_q)) >> 8);
       for (int s = 1; s < FactorStart; s++) begin
         clamped_q[s] <= clamped_q[s-1];
       end
