@@ -104,8 +104,10 @@ module afl_mat34_float #(
     end
   end
 
-  // Stage 3: place in the accumulator
+  // Stage 3: place in the accumulator. A negative term is held inverted and
+  // its +1 is added in stage 4, which keeps a 94-bit negate out of this stage.
   logic signed [AccW-1:0] term_q[3][4];
+  logic [2:0][1:0] negatives_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -117,23 +119,45 @@ module afl_mat34_float #(
           end else begin
             placed = AccW'(product_q[row][col]) >> (8'(ExpAlign) - exponent_q2[row][col]);
           end
-          term_q[row][col] <= sign_q2[row][col] ? -$signed(placed) : $signed(placed);
+          term_q[row][col] <= sign_q2[row][col] ? ~placed : placed;
         end
-        term_q[row][3] <= $signed(AccW'($signed(offset_q2[row]))) <<< 44;
+        term_q[row][3]   <= $signed(AccW'($signed(offset_q2[row]))) <<< 44;
+        negatives_q[row] <= 2'(sign_q2[row][0]) + 2'(sign_q2[row][1]) + 2'(sign_q2[row][2]);
       end
     end
   end
 
-  // Stage 4 and 5: sum
-  logic signed [AccW-1:0] pair_q[3] [2];
-  logic signed [AccW-1:0] sum_q [3];
+  // Stage 4: carry-save sum and its low half; stage 5: high half
+  localparam int unsigned LowW = AccW / 2;
+  localparam int unsigned HighW = AccW - LowW;
+
+  function automatic logic [1:0][AccW-1:0] compress(
+      input logic [AccW-1:0] a, input logic [AccW-1:0] b, input logic [AccW-1:0] c);
+    logic [1:0][AccW-1:0] result;
+    result[0] = a ^ b ^ c;
+    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  logic [2:0][LowW:0] low_sum_q;
+  logic [2:0][HighW-1:0] high_sum_q;
+  logic [2:0][HighW-1:0] high_carry_q;
+  logic signed [AccW-1:0] sum_q[3];
 
   always_ff @(posedge clk) begin
     if (en) begin
       for (int row = 0; row < 3; row++) begin
-        pair_q[row][0] <= term_q[row][0] + term_q[row][1];
-        pair_q[row][1] <= term_q[row][2] + term_q[row][3];
-        sum_q[row] <= pair_q[row][0] + pair_q[row][1];
+        logic [1:0][AccW-1:0] level1;
+        logic [1:0][AccW-1:0] level2;
+        logic [1:0][AccW-1:0] level3;
+        level1 = compress(term_q[row][0], term_q[row][1], term_q[row][2]);
+        level2 = compress(level1[0], level1[1], term_q[row][3]);
+        level3 = compress(level2[0], level2[1], AccW'(negatives_q[row]));
+        low_sum_q[row] <= (LowW + 1)'(level3[0][LowW-1:0]) + (LowW + 1)'(level3[1][LowW-1:0]);
+        high_sum_q[row] <= level3[0][AccW-1:LowW];
+        high_carry_q[row] <= level3[1][AccW-1:LowW];
+        sum_q[row][LowW-1:0] <= low_sum_q[row][LowW-1:0];
+        sum_q[row][AccW-1:LowW] <= high_sum_q[row] + high_carry_q[row] + HighW'(low_sum_q[row][LowW]);
       end
     end
   end
