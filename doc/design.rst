@@ -474,15 +474,19 @@ specification uses. FP16 remains the format of the blender and of every
 warning.
 
 Matrices. ``afl_mat34_fixed`` splits each S5.16 coefficient into a signed
-upper and an unsigned lower half, so a product is two narrow multiplies
-recombined one stage later, then pairs, sum, and round with saturation.
-``afl_mat34_float`` multiplies the 24-bit significand by the coefficient
-magnitude in two halves and places each product in a 94-bit accumulator in
-units of 2^-60, which holds every value that can reach it exactly (curve
-results are multiples of 2^-44 and below 2^16). After the sum come a leading
-one search, a normalizing shift and one rounding, to FP32 or FP16. The
-94-bit adds are one per stage; synthesis will tell whether they need to be
-split.
+upper and an unsigned lower half, so a product is two narrow multiplies. The
+next stage reduces the six half products, the offset and the rounding half
+to a sum and a carry word, the two stages after it add the low and then the
+high half, and the last one saturates. ``afl_mat34_float`` multiplies the
+24-bit significand by the coefficient magnitude in two halves and places
+each product in a 94-bit accumulator in units of 2^-60, which holds every
+value that can reach it exactly (curve results are multiples of 2^-44 and
+below 2^16). A negative term is placed inverted and its +1 joins the
+carry-save sum of the next stage, and the 94-bit add is again split into
+halves over two stages. After the sum come a leading one search, a
+normalizing shift and one rounding, to FP32 or FP16. Synthesis placed a
+single 54-bit and a 94-bit add on the worst paths of the colour units
+before these splits.
 
 Segmented LUT lane. ``afl_lut_lane`` is shared by all five curves and the
 OETF. Code addresses take the segment from the top four bits; light
