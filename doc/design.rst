@@ -187,18 +187,35 @@ eight columns of it, the topmost of those, and the ones among them whose
 blocks end within its five rows. Those lanes form one request; the quad stays
 until no lane is left, stalling the stages before it. The comparisons
 between every pair of lanes are registered the clock before, so the loop
-itself is a few gates of one-hot logic. A quad with a 10-tap axis cannot be
-cut this way and goes whole, with its window at the smallest tap, because
-its vertical taps will come from the strip buffer. At 1:1 and for upscales a
-quad is always one request, so the scale throughput is unchanged; a warp quad
-is one request for rotations up to 19 degrees at 1:1.
+itself is a few gates of one-hot logic. At 1:1 and for upscales a quad with
+filters of up to five taps is always one request, and a warp quad is one
+request for rotations up to 19 degrees at 1:1.
+
+A 10-tap filter does not fit a footprint, so its taps are read in pieces. A
+10-tap horizontal filter reads a window of 16 columns as two records, the left
+half at the window's column and the right half eight columns on, and lanes
+share the window when their first taps lie within six columns. A 10-tap
+vertical filter sends each request's lanes twice, for rows 0 to 4 of their
+taps (group 0) and rows 5 to 9 (group 1), each in a five-row footprint, so
+only lanes whose first rows are equal share a request. With both, a request
+is four records: group 0 left and right, then group 1 left and right. In the
+large build a 1:1 or 2:1 quad with 10x10 taps is four records, about one
+pixel per clock, and a 4:1 quad is eight, because its lanes' first taps span
+twelve columns. With transpose the lanes run along source Y, so from 1:1 down
+a 10-tap vertical filter sends every lane on its own, and a 1:1 quad with
+10x10 taps is 16 records (a quarter pixel per clock). A quad without live
+lanes (a background pass, or every lane filled or cleared) stays one plain
+record.
 
 The request's clamp box is the source box cut down to the span of the
 request's own taps. The cache replaces columns and rows outside it by the
 nearest inside, which gives clamping at the source edge, and it fetches only
 lines that the taps touch. Without the cut, a 1:1 quad's 8x5 window reached
 four rows below and one line to the right of what it needed, and four layers
-read 1.55 times their pixels.
+read 1.55 times their pixels. Both halves of a wide window and both row groups
+take the box of all their taps. A half or a group that lies wholly outside the
+source box (the right half at the right edge, group 1 on the last rows) then
+still reads the edge column or row, because the cache clamps it to the box.
 
 The record (``afl_src_pkg::afl_src_rec_t``, 192 bits) holds the destination
 quad in compact form and the plan for the resampler:
@@ -210,9 +227,12 @@ field            meaning
 ``part_lanes``   lanes filtered from this request's footprint
 ``part_last``    last request of the quad; the quad leaves the resampler after it
 ``col``, ``row`` first tap column and row of each lane in the footprint
+                 (the column counts across both halves of a wide window)
 ``phase_x/y``    phase of each lane, 0 to 31
 ``transpose``    scale lanes run along the source Y axis
-``strip_*``      strip buffer control (not used yet)
+``wide``         half of the 16-column window of a 10-tap horizontal filter
+``wide_right``   the right half (columns 8 to 15); it follows the left half
+``rgroup``       vertical tap group of a 10-tap vertical filter, 0 or 1
 ================ ===============================================================
 
 Every request of a quad carries the same destination part, except that
@@ -583,13 +603,91 @@ full width and the drained item carries them clamped to [0, 65535]. The
 output hub picks the output and TNR sources; ``afl_out_clamp`` applies
 ``OutGClampEn`` there, with the limits converted to FP16 by
 ``afl_fp16_from_u16`` for FP16 values going to a fixed-point format.
-``afl_out_quantize`` converts FP16 to n-bit codes exactly with the rounding
-modes, and codes with floor(2 c (2^n - 1) / 65535), which needs no divider
-because N / 65535 = (N + (N >> 16) + 1) >> 16 for every N below 2^27 (checked
-exhaustively). ``afl_out_addr`` applies output transpose and flips to
+``afl_out_quantize`` rounds every component to n bits (2, 8, 10, 12 or 16)
+in three stages. An FP16 value below 1.0 is s 2^(e - 25) with an 11-bit
+significand s, so q = s (2^n - 1) 2^(e - 1) / 2^24 is exact. The first stage
+multiplies s, or a code c, by 2^n - 1 with one shift and subtract, and the
+second shifts the FP16 product left by e - 1 (by 24 for 1.0, from s = 1),
+which leaves the code and remainder in its upper and lower bits. NaN and
+negative values are zeroed in the second stage. A code gives X = c (2^n - 1),
+below 2^32, and with X = 65536 a + b we have X / 65535 = a + (a + b) / 65535.
+Since a + b stays below 2 x 65535, the quotient is a or a + 1 and needs no
+divider. Both inputs reach the rounding stage as a quotient with 16 fraction
+bits in the same place. Round to nearest looks at the half bit, and
+stochastic rounding adds the noise r to the fraction bits and rounds up on
+the carry. For a code that carry is exact too, because a remainder R gives
+R / 65535 + r / 65536 >= 1 exactly when R + r >= 65536.
+
+``afl_out_dither`` makes the noise for the 16 components of a quad. It takes
+the quad's position from the OETF's item, delayed so that the noise meets
+the quantizer's rounding stage, turns it into memory coordinates as
+``afl_out_addr`` does (low 14 bits only) and runs the three hash rounds, one
+per stage, each three xor-shifts and a 32-bit add.
+
+``afl_out_addr`` applies output transpose and flips to
 addresses, ``afl_out_pack`` packs bytes and strobes, and ``afl_out_emit``
 merges lanes into 32-byte word segments for the write DMA and pulses
 ``tile_drained`` once per tile.
+
+YUV outputs
+~~~~~~~~~~~
+
+A YUV output is quantized like the RGB formats, one code per component at
+every pixel, and the chroma is then downsampled by ``afl_out_chroma`` in two
+stages between the quantizer and the packer. We rely on the drain order
+there: every quad is a run along one memory row (row quads, or column quads
+when transposed), and the rows of a tile come one after another. A horizontal
+pair is therefore two neighbouring lanes, or the last lane of the quad before
+and lane 0 of this one, which a one-sample carry covers. Which lanes open a
+pair follows from the parity of the quad's first coordinate along the row,
+flipped when ``OutFlipX`` meets an odd image width. The first stage forms the
+pair's sum for siting 1 or picks the sited sample, and keeps one result per
+pair, in the lane that closes it.
+
+For 4:2:0 the first row of a pair writes its horizontal results into a row
+store (``afl_ram_1r1w``, 16 x 68 bits in the large build and 32 x 34 in the
+small one, so flops) at the quad's place in the row, which is the quad's
+coordinate divided by PPC, modulo 64 / PPC. Both rows of a pair cover the
+same columns of the same tile, so the second row finds its partner at the
+same place. It reads the store as it enters the first stage while the quad
+ahead may be writing the same entry, and that write is forwarded. The second
+stage adds the two rows, or picks one, and rounds once. First rows leave
+with no chroma.
+
+``afl_out_addr`` computes the start of the run in each plane: plane 0 at the
+quad's first memory column, the chroma planes at the chroma column of the
+first pair closed in the quad and at the chroma row, each with its own two
+16x16 row products. ``afl_out_pack`` lays out each plane's elements (luma
+samples, U and V pairs or single samples) and rotates each run into at most
+two words, as for the RGB formats. The strobes come from the lanes for
+plane 0 and from the closed pairs for the chroma planes, so partial words at
+the target's edges need nothing more.
+
+The write side keeps up with two or three planes because ``afl_out_emit``
+keeps one held word per plane. Each plane merges its runs into its own word
+and sends it when the next run moves on, and a round robin passes the
+planes' segments to the single write client. A run that starts a new word
+finishes that word at once, because the row moves away from it, so it leaves
+in the same cycle as the held word it displaces. Each plane's queue (four
+entries) takes two segments a clock, so a plane never needs a second cycle
+for a quad. A quad is taken once every plane has finished with
+it. ``tile_drained`` is raised once every plane has drained the tile, counted
+per plane because a plane can finish a small tile before another plane has
+sent the last segment of the tile before.
+
+The limit is the write client, which takes one 32-byte segment a clock. A
+plane writes at most 16 bytes per quad (4:4:4 pairs at 16 bits in the large
+build), so long rows stay well below it, but every row of a tile ends in
+partial words. The unit testbench drains every YUV format at full rate on a
+192x64 image with the target from (2, 2) to (190, 62) and ``OutFlipX``
+(``OutFlipY`` on every other format), once along rows and once down columns.
+Every run takes the quads plus the pipeline's 48 or 49 cycles (2,868 or
+2,869 for 2,820 quads in the large build, 5,689 for 5,640 in the small one),
+except planar 4:4:4 at 10, 12 and 16 bits down columns in
+the large build, which takes 3,051 cycles. There a memory row of a tile is
+30 or 28 pixels, which spans three words in each of the three planes, nine
+segments for about eight quads. With rows that start on a 16-pixel boundary
+the same formats keep the drain rate.
 
 TNR
 ---
@@ -657,8 +755,11 @@ round. The normalization is the specification's table and Newton step, so
 the result is bit-exact without a divider; the quotient multiply
 (30 x 25 bits) is split into two halves summed in the last stage. The blend
 takes four stages, and the n-bit code uses floor(x / 65535) =
-(x + (x >> 16) + 1) >> 16 for x below 2^26. With the format stage the core
-is 16 stages deep.
+(x + (x >> 16) + 1) >> 16 for x below 2^26. Its last stage adds 32768 (to
+nearest), the noise (stochastic) or 0 (truncate) to the remainder and rounds
+up on the carry out of 16 bits. The noise comes from an ``afl_out_dither``
+for the core's four lanes and three channels, fed from the position four
+stages before that. With the format stage the core is 16 stages deep.
 
 Writes and the apron
 ~~~~~~~~~~~~~~~~~~~~

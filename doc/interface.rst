@@ -191,8 +191,9 @@ Checks in detail:
   image (right and bottom at most width and height).
 * Images fit their padded surfaces, and a plane's pitch holds a padded row.
 * Subsampled formats: for a 4:2:0 slot the integer parts of the source corners
-  and the destination corners are even in x and y; for 4:2:2 in x. The same
-  holds for the target and sub-frame when the output is subsampled.
+  and the destination corners are even in x and y; for 4:2:2 in x. For a
+  subsampled output the target and sub-frame edges are even in memory
+  coordinates, as "Output formats" states.
 * Formats outside the supported list give FORMAT; other reserved codes
   (geometry mode 0, filter mode 3, FP16 mode 3, bit pad 3, alpha fill 3, 6
   and 7, blend factor codes beyond the menus, output hub codes 1 and 4 to 7)
@@ -220,8 +221,6 @@ Checks in detail:
   as "Sparse mesh" states.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
   mode are not available.
-* The 10-tap filters are not built in this version: a slot with
-  ``FilterLengthX`` or ``FilterLengthY`` 3 gives FEATURE.
 
 Running, completion and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -296,8 +295,7 @@ bits 39:0 are used.
 
 Fields of the reference structures that are not here: block-linear kinds and
 heights, system-cache hints, CRC and Sobel outputs (not part of this block),
-the output's padded sizes (the output plane pitches take their place), the
-write cache's channel enables (the write arbiter weights take their place),
+the write cache's channel enables (the write arbiter weights take their place),
 and the filter override bits and curve indices (coefficient tables and curves
 always come from memory, through the table pointers).
 
@@ -691,8 +689,8 @@ with cx the horizontal coefficients of the phase. The vertical pass then gives
 T(cy, h_0 .. h_{N-1}). An axis with a 1-tap filter does no arithmetic: its
 pass passes the one tap unchanged, so a 1-tap by 1-tap slot outputs the source
 pixel exactly. The h_j are 20-bit words of the same kind as the source
-(a saturated code, or FP16 rounded once), which is the strip buffer's format,
-so the horizontal pass rounds once and the vertical pass rounds once.
+(a saturated code, or FP16 rounded once), so the horizontal pass rounds once
+and the vertical pass rounds once.
 
 **LDC mode (1).** Warp passes filter each pixel with 4x4 taps, the block
 that "Warp footprints" places around the source position, with the phases
@@ -1072,13 +1070,112 @@ alpha. Colors are the results of the output color stage that ``OutgSrcSel``
 selects (see "Output color").
 
 For an n-bit fixed-point component the formatter takes an FP16 value v (NaN
-gives 0), clamps it to [0, 1] and computes code = round(v (2^n - 1)) exactly
+gives 0), clamps it to [0, 1] and rounds q = v (2^n - 1), computed exactly,
 with ``OutGRoundMode``: 0 truncates, 1 rounds half away from zero, 2 rounds
-half to even. A code c is clamped to [0, 65535] and gives
-code = round(c (2^n - 1) / 65535) with the same modes; this quotient is never
-a tie for n = 2, 8 or 10, so modes 1 and 2 agree there. Alpha is always FP16
-at the formatter. FP16 outputs store the FP16 values after
-``OutGFp16HandleMode``.
+half to even and 3 rounds stochastically. A code c is clamped to [0, 65535]
+and gives q = c (2^n - 1) / 65535 with the same modes. This quotient is never
+a tie because 65535 is odd, so modes 1 and 2 agree on codes. Alpha is always
+FP16 at the formatter. FP16 outputs store the FP16 values after
+``OutGFp16HandleMode`` and are not rounded.
+
+Stochastic rounding gives code = floor(q + r / 65536), computed exactly, so
+the code never exceeds 2^n - 1. The noise r is a 16-bit hash of the seed
+S = ``OutGRandomSeed``, the pixel's image coordinates (x, y) in memory order,
+after output flip and transpose (the coordinates that address it in plane
+0), and the component index c: 0 for R or V, 1 for G or Y, 2 for B or U and
+3 for alpha. The hash works on a 32-bit word h, with logical shifts and
+arithmetic modulo 2^32:
+
+.. code-block:: text
+
+   h = {x[13:0], y[13:0], c[1:0], 2'b00} ^ {S, S}
+   three times:
+     h = h ^ (h << 13)
+     h = h ^ (h >> 17)
+     h = h ^ (h << 5)
+     h = h + 0x9E3779B9
+   r = h[31:16]
+
+For example, S = 0 at (0, 0) gives r = 0x2DC7 for R, and S = 0x1234 at
+(5, 7) gives r = 0xA1C8 for G. Every component of a pixel takes its own r,
+alpha included. Chroma samples of a YUV output are rounded on the luma grid,
+with the coordinates of the luma pixel they come from, before downsampling.
+
+Output formats
+~~~~~~~~~~~~~~
+
+``OutPixelFormat`` takes the RGB formats 31 to 34, 40 and 121 and every YUV
+code of "Pixel formats", with the memory layouts given there. Any other code
+gives FORMAT. A YUV output writes G as Y, B as U (Cb) and R as V (Cr), the
+mapping unpack uses, so the RGB to YUV matrix belongs to the output color
+stages (usually OCSC1). Alpha is not written, and the bits of a 16-bit sample
+that do not hold the value are written as zero.
+
+The output image is W x H pixels in composition coordinates, like the
+target, with W = ``OutImgWidth`` + 1 and H = ``OutImgHeight`` + 1. In memory
+it is Wm x Hm, which is W x H, or H x W with ``OutTranspose``. The
+composition pixel (x, y) is written at memory column and row (mx, my):
+``OutTranspose`` swaps x and y, then ``OutFlipX`` replaces mx by Wm - 1 - mx
+and ``OutFlipY`` replaces my by Hm - 1 - my. Chroma pairs, siting, plane
+sizes, pitches and the corner rule below are all in memory coordinates. The
+sample (or chroma pair) in column c and row r of plane p starts at byte
+``OutPlane<p>Addr + r OutPlane<p>Pitch + c b``, with b as for sources, and
+the chroma planes hold Wm x Hm, ceil(Wm / 2) x Hm or ceil(Wm / 2) x
+ceil(Hm / 2) samples for 4:4:4, 4:2:2 and 4:2:0.
+
+Every component is first quantized to the format's depth n (8, 10, 12 or 16)
+at its own pixel, as "Alpha fill and output" describes. Chroma is then
+downsampled on each subsampled axis (x for 4:2:2 and 4:2:0, y for 4:2:0).
+Chroma sample k of an axis comes from the quantized samples 2k and 2k + 1 of
+that axis, and the siting of the axis (``OutChromaLocHoriz`` for x,
+``OutChromaLocVert`` for y) picks the result:
+
+====== ===========================================
+siting chroma sample k
+====== ===========================================
+0      sample 2k
+1      mean of samples 2k and 2k + 1
+2      sample 2k + 1
+3      RESERVED_ENUM on a subsampled axis
+====== ===========================================
+
+Means are taken on the n-bit codes and round half up: (a + b + 1) >> 1 when
+one axis takes the mean, (a + b + c + d + 2) >> 2 when both do. For example,
+a 4:2:0 output with siting 1 on x and 2 on y gives chroma (k, j) =
+(U(2k, 2j + 1) + U(2k + 1, 2j + 1) + 1) >> 1. The siting of an axis that is
+not subsampled is ignored.
+
+Each plane is written with byte strobes, and only inside the target and the
+sub-frame: plane 0 at the pixels inside, the chroma planes at the chroma
+samples whose luma pairs are inside. No other byte is written, at any width,
+start column or pitch. For instance a 4:2:2 output whose target covers
+memory columns 6 to 13 of a row writes luma bytes 6 to 13 and chroma samples
+3 to 6 of that row.
+
+A chroma pair never straddles the edge of the target, the sub-frame or a
+tile. The check (ODD_CORNER) therefore requires, on every subsampled memory
+axis, that both edges of the target, and of the sub-frame when
+``SubFrameEn`` is set, fall on even memory positions. An edge e that is
+flipped on its way to memory lies at N - e, N being Wm for the x axis and
+Hm for y, so there e must have the parity of N; an edge that is not flipped
+must be even. The memory x axis takes the target's left and right edges, or
+its top and bottom with ``OutTranspose`` (and the memory y axis the other
+two). For example, a 4:2:2 output with ``OutFlipX`` and Wm = 101 needs odd
+left and right edges: the target from 1 to 101 covers memory columns 0 to
+99. With an odd Wm a subsampled output never writes the last memory column,
+nor, for 4:2:0 with an odd Hm, the last memory row, although the chroma
+planes have room for them.
+
+A YUV output uses the padded sizes ``OutLumaSfcWPad`` and ``OutLumaSfcHPad``
+for plane 0 and ``OutChromaSfcWPad`` and ``OutChromaSfcHPad`` for planes 1
+and 2, in samples minus one. The image must fit them (IMAGE_SIZE):
+Wm - 1 and Hm - 1 at most the luma padding, and the chroma size minus one
+(Wm - 1 or floor((Wm - 1) / 2), Hm - 1 or floor((Hm - 1) / 2)) at most the
+chroma padding. Every plane the format uses needs an address and a pitch that
+are multiples of 32 bytes and a pitch that holds a padded row, (padding + 1) b
+bytes (ALIGNMENT). The RGB and FP16 formats do not use the padded sizes, and
+their pitch must hold Wm pixels. DESTINATION alpha fill with a YUV output gives
+ALPHA_FILL.
 
 Output color
 ~~~~~~~~~~~~
@@ -1256,9 +1353,12 @@ section's integers (U1.10 values run from 0 to 2047, 1024 meaning 1.0).
    rounding; otherwise o_c = s_c. The results stay in [0, 65535].
 
 9. **Output.** Each o_c becomes an n-bit code (n = 8, or 10 for A2R10G10B10)
-   as round(o_c (2^n - 1) / 65535), computed exactly: ``TnrOutGRoundMode`` 0
-   truncates, and 1 and 2 round to nearest (these never meet a tie, since
-   65535 is odd). Mode 3 (stochastic) is not available for TNR.
+   by rounding q = o_c (2^n - 1) / 65535, computed exactly:
+   ``TnrOutGRoundMode`` 0 truncates, and 1 and 2 round to nearest (these
+   never meet a tie, since 65535 is odd). Mode 3 gives floor(q + r / 65536)
+   with the noise r of "Alpha fill and output", taken with
+   ``OutGRandomSeed``, the pixel's coordinates (x, y) in the TNR frame and c
+   as the component index.
 
 Steps 2 to 5 use the luma values for channel 1 and the chroma values for
 channels 0 and 2.
@@ -1343,7 +1443,13 @@ of the image (rows 0 to H - 1, words holding columns 0 to W - 1) and words of
 the apron scratch surface. The TNR frame and apron writes go through the write
 DMA's TNR client and the alpha surface through its alpha client, arbitrated
 with the output client by the weights ``WeightOut``, ``WeightTnr`` and
-``WeightAlpha``. TNR writes each byte of the TNR frame and alpha surface
+``WeightAlpha``. The write DMA sends one burst at a time to the AW channel
+and picks it from the clients that have a burst ready, in the order output,
+TNR, alpha. A client keeps the grant for up to weight + 1 bursts in a row
+(1 to 8) while it has bursts ready; then the next ready client after it in
+that order, wrapping around, takes over. A client with no burst ready is
+passed over at once. The weights change the shares of the write channel
+under contention, never a result. TNR writes each byte of the TNR frame and alpha surface
 exactly once; pixels outside the image are never written. The order of
 writes across the output, TNR frame, alpha and apron surfaces is free. The
 surfaces of one job must not overlap one another or any source, and the
@@ -1374,9 +1480,8 @@ TNR_CONFIG    target equal to the output image, ``SubFrameEn`` clear, no output
 FORMAT        ``TnrOutFormat`` is one of the five formats of the surface table
 RESERVED_ENUM ``TnrSrcSel`` is not a reserved hub code and
               ``TnrBitDepthUpConvMode`` is not 3
-FEATURE       ``TnrOutGRoundMode`` is not 3, and ``AlphaSmooth``,
-              ``AlphaFastRecoverLutEn``, ``LegacyModeEn`` and ``PowerSave8BEn``
-              are clear
+FEATURE       ``AlphaSmooth``, ``AlphaFastRecoverLutEn``, ``LegacyModeEn`` and
+              ``PowerSave8BEn`` are clear
 ALIGNMENT     TNR frame, previous frame, alpha and apron addresses and pitches
               are multiples of 32 bytes; the TNR frame and previous pitches
               hold 4 W bytes, the alpha pitch 2 W and the apron pitch

@@ -2,9 +2,10 @@
 package afl_rsmp_pkg;
   import afl_pkg::*;
 
-  // Lane blocks are at most 5x5 taps
+  // Lane blocks are at most 5x5 taps, and a 10-tap axis takes two of them
   localparam int unsigned BLOCK = 5;
   localparam int unsigned BLOCK_W = $clog2(BLOCK);
+  localparam int unsigned LONG_TAPS = 2 * BLOCK;
   localparam int unsigned TAP_COEF_W = 10;
   localparam int unsigned EXP_W = 5;
   localparam int unsigned GUARD_BITS = 4;
