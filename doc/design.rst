@@ -523,15 +523,19 @@ specification uses. FP16 remains the format of the blender and of every
 warning.
 
 Matrices. ``afl_mat34_fixed`` splits each S5.16 coefficient into a signed
-upper and an unsigned lower half, so a product is two narrow multiplies
-recombined one stage later, then pairs, sum, and round with saturation.
-``afl_mat34_float`` multiplies the 24-bit significand by the coefficient
-magnitude in two halves and places each product in a 94-bit accumulator in
-units of 2^-60, which holds every value that can reach it exactly (curve
-results are multiples of 2^-44 and below 2^16). After the sum come a leading
-one search, a normalizing shift and one rounding, to FP32 or FP16. The
-94-bit adds are one per stage; synthesis will tell whether they need to be
-split.
+upper and an unsigned lower half, so a product is two narrow multiplies. The
+next stage reduces the six half products, the offset and the rounding half
+to a sum and a carry word, the two stages after it add the low and then the
+high half, and the last one saturates. ``afl_mat34_float`` multiplies the
+24-bit significand by the coefficient magnitude in two halves and places
+each product in a 94-bit accumulator in units of 2^-60, which holds every
+value that can reach it exactly (curve results are multiples of 2^-44 and
+below 2^16). A negative term is placed inverted and its +1 joins the
+carry-save sum of the next stage, and the 94-bit add is again split into
+halves over two stages. After the sum come a leading one search, a
+normalizing shift and one rounding, to FP32 or FP16. Synthesis placed a
+single 54-bit and a 94-bit add on the worst paths of the colour units
+before these splits.
 
 Segmented LUT lane. ``afl_lut_lane`` is shared by all five curves and the
 OETF. Code addresses take the segment from the top four bits; light
@@ -628,13 +632,93 @@ full width and the drained item carries them clamped to [0, 65535]. The
 output hub picks the output and TNR sources; ``afl_out_clamp`` applies
 ``OutGClampEn`` there, with the limits converted to FP16 by
 ``afl_fp16_from_u16`` for FP16 values going to a fixed-point format.
-``afl_out_quantize`` converts FP16 to n-bit codes exactly with the rounding
-modes, and codes with floor(2 c (2^n - 1) / 65535), which needs no divider
-because N / 65535 = (N + (N >> 16) + 1) >> 16 for every N below 2^27 (checked
-exhaustively). ``afl_out_addr`` applies output transpose and flips to
-addresses, ``afl_out_pack`` packs bytes and strobes, and ``afl_out_emit``
-merges lanes into 32-byte word segments for the write DMA and pulses
-``tile_drained`` once per tile.
+``afl_out_quantize`` rounds every component to n bits (2, 8, 10, 12 or 16)
+in three stages. An FP16 value below 1.0 is s 2^(e - 25) with an 11-bit
+significand s, so q = s (2^n - 1) 2^(e - 1) / 2^24 is exact. The first stage
+multiplies s, or a code c, by 2^n - 1 with one shift and subtract, and the
+second shifts the FP16 product left by e - 1 (by 24 for 1.0, from s = 1),
+which leaves the code and remainder in its upper and lower bits. NaN and
+negative values are zeroed in the second stage. A code gives X = c (2^n - 1),
+below 2^32, and with X = 65536 a + b we have X / 65535 = a + (a + b) / 65535.
+Since a + b stays below 2 x 65535, the quotient is a or a + 1 and needs no
+divider. Both inputs reach the rounding stage as a quotient with 16 fraction
+bits in the same place. Round to nearest looks at the half bit, and
+stochastic rounding adds the noise r to the fraction bits and rounds up on
+the carry. For a code that carry is exact too, because a remainder R gives
+R / 65535 + r / 65536 >= 1 exactly when R + r >= 65536.
+
+``afl_out_dither`` makes the noise for the 16 components of a quad. It takes
+the quad's position from the OETF's item, delayed so that the noise meets
+the quantizer's rounding stage, turns it into memory coordinates as
+``afl_out_addr`` does (low 14 bits only) and runs the three hash rounds, one
+per stage, each three xor-shifts and a 32-bit add.
+
+``afl_out_addr`` applies output transpose and flips to addresses. The flips
+mirror within the memory image, which is the output image with its width and
+height swapped when transposed, and ``afl_out_color`` keeps those two
+sizes in registers for the addresses and the noise. ``afl_out_pack`` packs
+bytes and strobes, and ``afl_out_emit`` merges lanes into 32-byte word
+segments for the write DMA and pulses ``tile_drained`` once per tile.
+
+YUV outputs
+~~~~~~~~~~~
+
+A YUV output is quantized like the RGB formats, one code per component at
+every pixel, and the chroma is then downsampled by ``afl_out_chroma`` in two
+stages between the quantizer and the packer. We rely on the drain order
+there: every quad is a run along one memory row (row quads, or column quads
+when transposed), and the rows of a tile come one after another. A horizontal
+pair is therefore two neighbouring lanes, or the last lane of the quad before
+and lane 0 of this one, which a one-sample carry covers. Which lanes open a
+pair follows from the parity of the quad's first coordinate along the row,
+flipped when ``OutFlipX`` meets an odd image width. The first stage forms the
+pair's sum for siting 1 or picks the sited sample, and keeps one result per
+pair, in the lane that closes it.
+
+For 4:2:0 the first row of a pair writes its horizontal results into a row
+store (``afl_ram_1r1w``, 16 x 68 bits in the large build and 32 x 34 in the
+small one, so flops) at the quad's place in the row, which is the quad's
+coordinate divided by PPC, modulo 64 / PPC. Both rows of a pair cover the
+same columns of the same tile, so the second row finds its partner at the
+same place. It reads the store as it enters the first stage while the quad
+ahead may be writing the same entry, and that write is forwarded. The second
+stage adds the two rows, or picks one, and rounds once. First rows leave
+with no chroma.
+
+``afl_out_addr`` computes the start of the run in each plane: plane 0 at the
+quad's first memory column, the chroma planes at the chroma column of the
+first pair closed in the quad and at the chroma row, each with its own two
+16x16 row products. ``afl_out_pack`` lays out each plane's elements (luma
+samples, U and V pairs or single samples) and rotates each run into at most
+two words, as for the RGB formats. The strobes come from the lanes for
+plane 0 and from the closed pairs for the chroma planes, so partial words at
+the target's edges need nothing more.
+
+The write side keeps up with two or three planes because ``afl_out_emit``
+keeps one held word per plane. Each plane merges its runs into its own word
+and sends it when the next run moves on, and a round robin passes the
+planes' segments to the single write client. A run that starts a new word
+finishes that word at once, because the row moves away from it, so it leaves
+in the same cycle as the held word it displaces. Each plane's queue (four
+entries) takes two segments a clock, so a plane never needs a second cycle
+for a quad. A quad is taken once every plane has finished with
+it. ``tile_drained`` is raised once every plane has drained the tile, counted
+per plane because a plane can finish a small tile before another plane has
+sent the last segment of the tile before.
+
+The limit is the write client, which takes one 32-byte segment a clock. A
+plane writes at most 16 bytes per quad (4:4:4 pairs at 16 bits in the large
+build), so long rows stay well below it, but every row of a tile ends in
+partial words. The unit testbench drains every YUV format at full rate on a
+192x64 image with the target from (2, 2) to (190, 62) and ``OutFlipX``
+(``OutFlipY`` on every other format), once along rows and once down columns.
+Every run takes the quads plus the pipeline's 48 or 49 cycles (2,868 or
+2,869 for 2,820 quads in the large build, 5,689 for 5,640 in the small one),
+except planar 4:4:4 at 10, 12 and 16 bits down columns in
+the large build, which takes 3,051 cycles. There a memory row of a tile is
+30 or 28 pixels, which spans three words in each of the three planes, nine
+segments for about eight quads. With rows that start on a 16-pixel boundary
+the same formats keep the drain rate.
 
 TNR
 ---
@@ -702,8 +786,11 @@ round. The normalization is the specification's table and Newton step, so
 the result is bit-exact without a divider; the quotient multiply
 (30 x 25 bits) is split into two halves summed in the last stage. The blend
 takes four stages, and the n-bit code uses floor(x / 65535) =
-(x + (x >> 16) + 1) >> 16 for x below 2^26. With the format stage the core
-is 16 stages deep.
+(x + (x >> 16) + 1) >> 16 for x below 2^26. Its last stage adds 32768 (to
+nearest), the noise (stochastic) or 0 (truncate) to the remainder and rounds
+up on the carry out of 16 bits. The noise comes from an ``afl_out_dither``
+for the core's four lanes and three channels, fed from the position four
+stages before that. With the format stage the core is 16 stages deep.
 
 Writes and the apron
 ~~~~~~~~~~~~~~~~~~~~

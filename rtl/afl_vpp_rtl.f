@@ -102,6 +102,7 @@ rtl/blender/afl_blender_acc.sv
 rtl/blender/afl_blender_drain.sv
 rtl/blender/afl_blender_lane.sv
 rtl/out_color/afl_out_addr.sv
+rtl/out_color/afl_out_chroma.sv
 rtl/out_color/afl_out_clamp.sv
 rtl/out_color/afl_out_color.sv
 rtl/out_color/afl_out_delay.sv
@@ -111,6 +112,7 @@ rtl/out_color/afl_out_ocsc1.sv
 rtl/out_color/afl_out_oetf.sv
 rtl/out_color/afl_out_pack.sv
 rtl/out_color/afl_out_quantize.sv
+rtl/out_color/afl_out_dither.sv
 rtl/tnr/afl_tnr_rd_rows.sv
 rtl/tnr/afl_tnr_fetch.sv
 rtl/tnr/afl_tnr_intake.sv

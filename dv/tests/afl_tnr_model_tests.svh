@@ -124,6 +124,13 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     end
   endfunction
 
+  // A test may change a frame's job before it is placed, and look at both once they are
+  virtual function void adjust_job(afl_job job, int unsigned frame);
+  endfunction
+
+  virtual function void placed(afl_job job, afl_tnr_cfg cfg);
+  endfunction
+
   task run_chain(string label, int unsigned width, int unsigned height, int unsigned frames,
                  bit transpose, bit [9:0] format = FMT_A8R8G8B8);
     afl_tnr_cfg previous;
@@ -148,12 +155,14 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
       end else begin
         job.make_copy(width, height, format);
       end
+      adjust_job(job, frame);
       env.mem.clear_guards();
       prepare(job);
       correlate_source(job);
 
       // settings, with the format and pitches of the chain
       cfg.randomize_settings();
+      cfg.seed = job.out_seed;
       if (previous == null) begin
         cfg.pitch = (4 * width + 31) / 32 * 32 + 32 * $urandom_range(0, 1);
         cfg.alpha_pitch = (2 * width + 31) / 32 * 32 + 32 * $urandom_range(0, 1);
@@ -173,6 +182,7 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
       end
       cfg.apron_addr = apron_addr;
       place_tnr(job, cfg);
+      placed(job, cfg);
 
       ring(job);
       check_report(job, END_DONE);

@@ -59,10 +59,6 @@ module afl_in_color (
 
   afl_slot_cfg_t seg_cfg[Segments];
 
-  for (genvar k = 0; k < Segments; k++) begin : g_cfg
-    assign seg_cfg[k] = cfg.cfg.slot[seg_side[k].quad.slot];
-  end
-
   // -------------------------------------------------------------------------
   // Input and working-set grant
   // -------------------------------------------------------------------------
@@ -103,6 +99,25 @@ module afl_in_color (
     for (int s = 0; s < NUM_SLOTS; s++) begin
       needs[s] = cfg.cfg.slot[s].ctrl.enable &&
           (cfg.cfg.slot[s].ctrl.eotf_en || cfg.cfg.slot[s].ctrl.tone_map_en);
+    end
+  end
+
+  // Slot settings of each segment, picked as its item enters. The matrices
+  // and curve settings then come from registers instead of through an
+  // eight-way slot select in front of the first multiply.
+  for (genvar k = 0; k < Segments; k++) begin : g_cfg
+    logic [SLOT_W-1:0] entering_slot;
+
+    if (k == 0) begin : g_first
+      assign entering_slot = skid_item.quad.slot;
+    end else begin : g_next
+      assign entering_slot = pre_side[k-1].quad.slot;
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        seg_cfg[k] <= cfg.cfg.slot[entering_slot];
+      end
     end
   end
 
@@ -565,27 +580,23 @@ module afl_in_color (
       for (int c = 0; c < 3; c++) begin
         logic [31:0] lms_value;
         logic [15:0] rgb_value;
+        logic lms_inf;
+        logic rgb_inf;
         lms_value = lms_raw[lane][c];
         rgb_value = rgb_raw[lane][c][15:0];
+        lms_inf   = afl_fp16_pkg::fp32_is_inf(lms_value[30:0]);
+        rgb_inf   = afl_fp16_pkg::fp16_is_inf(rgb_value[14:0]);
         if (pre_valid[SEG_LMS] && pre_enable[SEG_LMS] && lms_side.quad.lanes[lane] &&
-            !lms_side.quad.fill[lane] && lms_value[30:23] == '1) begin
-          if (lms_value[22:0] != '0) begin
-            lms_warn.nan = 1'b1;
-          end else if (lms_value[31]) begin
-            lms_warn.neg_inf = 1'b1;
-          end else begin
-            lms_warn.pos_inf = 1'b1;
-          end
+            !lms_side.quad.fill[lane]) begin
+          lms_warn.nan = lms_warn.nan | afl_fp16_pkg::fp32_is_nan(lms_value[30:0]);
+          lms_warn.neg_inf = lms_warn.neg_inf | (lms_inf && lms_value[31]);
+          lms_warn.pos_inf = lms_warn.pos_inf | (lms_inf && !lms_value[31]);
         end
         if (pre_valid[SEG_RGB] && pre_rgb_en && rgb_side.quad.lanes[lane] &&
-            !rgb_side.quad.fill[lane] && rgb_value[14:10] == '1) begin
-          if (rgb_value[9:0] != '0) begin
-            rgb_warn.nan = 1'b1;
-          end else if (rgb_value[15]) begin
-            rgb_warn.neg_inf = 1'b1;
-          end else begin
-            rgb_warn.pos_inf = 1'b1;
-          end
+            !rgb_side.quad.fill[lane]) begin
+          rgb_warn.nan = rgb_warn.nan | afl_fp16_pkg::fp16_is_nan(rgb_value[14:0]);
+          rgb_warn.neg_inf = rgb_warn.neg_inf | (rgb_inf && rgb_value[15]);
+          rgb_warn.pos_inf = rgb_warn.pos_inf | (rgb_inf && !rgb_value[15]);
         end
       end
     end
