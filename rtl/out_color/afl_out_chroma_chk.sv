@@ -16,7 +16,7 @@ module afl_out_chroma_chk
     input logic [ROW_QUAD_W-1:0] write_entry,
     // Only the upper lanes are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [       PPC-1:0] chroma_valid
+    input logic [       PPC-1:0] pair_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -59,7 +59,8 @@ module afl_out_chroma_chk
 
   // One result per pair, in the lower half of the lanes
   a_pairs_low :
-  assert property (@(posedge clk) disable iff (!rst_n) sub_x |-> chroma_valid[PPC-1:PPC/2] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      en && in_valid && sub_x |-> pair_valid[PPC-1:PPC/2] == '0);
 
   c_store_bypass :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -17,16 +17,16 @@ bind afl_out_color afl_out_color_chk u_afl_out_color_chk (
 );
 
 bind afl_out_chroma afl_out_chroma_chk u_afl_out_chroma_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .en          (en),
-    .sub_x       (sub_x),
-    .in_valid    (in_valid),
-    .in_lanes    (in_lanes),
-    .second_odd  (second_odd),
-    .store_read  (store_read),
-    .store_write (store_write),
-    .read_entry  (in_row_quad),
-    .write_entry (row_quad_q),
-    .chroma_valid(chroma_valid)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .en         (en),
+    .sub_x      (sub_x),
+    .in_valid   (in_valid),
+    .in_lanes   (in_lanes),
+    .second_odd (second_odd),
+    .store_read (store_read),
+    .store_write(store_write),
+    .read_entry (in_row_quad),
+    .write_entry(row_quad_q),
+    .pair_valid (horizontal_valid)
 );
