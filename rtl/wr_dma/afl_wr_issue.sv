@@ -60,6 +60,7 @@ module afl_wr_issue
   logic [FENCE_GROUP_W-1:0] granted_tail;
   afl_wr_burst_t picked;
   logic picked_valid;
+  logic channel_free;
   logic write;
   logic discard;
   logic aw_in_ready;
@@ -82,13 +83,12 @@ module afl_wr_issue
   logic b_err_q;
   logic err_q;
 
-  // Eligibility
+  // Eligibility. A client stays a requester while the AW side is busy, so the
+  // arbiter keeps its share count through write-channel stalls; the grant then
+  // waits for the channel instead of moving on.
   always_comb begin
     for (int unsigned c = 0; c < WR_CLIENTS; c++) begin
       eligible[c] = burst_valid[c] && (!burst[c].fence || !group_full[c]);
-      if (burst[c].data) begin
-        eligible[c] &= order_in_ready && (stop || (busy_q != '1 && aw_in_ready));
-      end
     end
   end
 
@@ -99,7 +99,7 @@ module afl_wr_issue
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (eligible),
-      .advance(1'b1),
+      .advance(channel_free),
       .weight (weight),
       .grant  (grant)
   );
@@ -117,12 +117,14 @@ module afl_wr_issue
     end
   end
 
-  assign picked_valid = eligible != '0;
+  // The granted burst goes when it needs no AW or the AW side can take it
+  assign channel_free = !picked.data || (order_in_ready && (stop || (busy_q != '1 && aw_in_ready)));
+  assign picked_valid = eligible != '0 && channel_free;
   assign write = picked_valid && picked.data && !stop;
   assign discard = picked_valid && picked.data && stop;
-  assign burst_ready = grant;
+  assign burst_ready = channel_free ? grant : '0;
   assign group_issue = write ? grant : '0;
-  assign group_close = picked.fence ? grant : '0;
+  assign group_close = picked_valid && picked.fence ? grant : '0;
 
   // AW
   assign free_onehot = ~busy_q & (busy_q + 1'b1);
