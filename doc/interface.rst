@@ -802,9 +802,10 @@ and V to R. FP16 sources keep their FP16 values, after the slot's
 into +0, CLIP turns -Inf into -65504, +Inf into 65504 and NaN into +0. The
 UNPACK warnings record infinities and NaNs seen before this handling, in
 exactly the source pixels that the filter taps of covered, unfilled
-destination pixels read (after clamping to the source box). In scale mode
-that is the sampled pixel, because FP16 sources use 1-tap filters, and in
-warp mode the 4x4 block of LDC taps.
+destination pixels read (after clamping to the source box): the taps of the
+polyphase filter or the 5x5 block of the convolution in scale mode, and the
+4x4 block of LDC taps in warp mode. With ``PxlgFilterBypassEn`` that is the
+one tap the bypass outputs (see "Filters").
 
 Chroma upsampling
 ~~~~~~~~~~~~~~~~~

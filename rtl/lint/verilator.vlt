@@ -11,8 +11,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/afl_pkg.sv"
 // The FP16 block latencies are also read by the blocks' unit tests.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/fp16/afl_fp16_pkg.sv"
 
-// The record package names the strip buffer's sizes and the full table row,
-// and the default table holds the 10-tap sets, for the strip-buffer path
-// that reads 10-tap filters; the lane-block filters do not use them.
+// The record and coefficient packages name sizes and table rows that only
+// some of the filter paths read.
 lint_off -rule UNUSEDPARAM -file "*rtl/geom/afl_src_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/resampler/afl_rsmp_coef_pkg.sv"

@@ -113,15 +113,43 @@ module afl_unpack_fmt
   );
   assign first_col = rec.plan.wide && rec.plan.wide_right ? FP_COLS : 0;
 
+  // A bypassed filter reads one tap of its block: the LDC block's tap 1 or 2
+  // by the phase, the convolution's center, or the 1x1 block of scale mode
+  logic bypass;
+  logic conv;
+  int unsigned lane_x[PPC];
+  int unsigned lane_y[PPC];
+  int unsigned read_x;
+  int unsigned read_y;
+
+  assign bypass = cfg.cfg.slot[in.slot].ctrl.filter_bypass;
+  assign conv   = cfg.cfg.slot[in.slot].ctrl.filter_mode == FILTER_CONV2D;
+  assign read_x = bypass ? 1 : taps_x;
+  assign read_y = bypass ? 1 : taps_y;
+
+  always_comb begin
+    for (int lane = 0; lane < PPC; lane++) begin
+      lane_x[lane] = int'(rec.plan.col[lane]);
+      lane_y[lane] = int'(rec.plan.row[lane]);
+      if (bypass && rec.plan.warp) begin
+        lane_x[lane] += 1 + int'(rec.plan.phase_x[lane][PHASE_W-1]);
+        lane_y[lane] += 1 + int'(rec.plan.phase_y[lane][PHASE_W-1]);
+      end else if (bypass && conv) begin
+        lane_x[lane] += 2;
+        lane_y[lane] += 2;
+      end
+    end
+  end
+
   always_comb begin
     sampled = '0;
     for (int row = 0; row < FP_ROWS; row++) begin
       for (int col = 0; col < FP_COLS; col++) begin
         for (int lane = 0; lane < PPC; lane++) begin
-          if (live[lane] && col + int'(first_col) >= int'(rec.plan.col[lane])
-              && col + int'(first_col) < int'(rec.plan.col[lane]) + int'(taps_x)
-              && row >= int'(rec.plan.row[lane])
-              && row < int'(rec.plan.row[lane]) + int'(taps_y)) begin
+          if (live[lane] && col + int'(first_col) >= int'(lane_x[lane])
+              && col + int'(first_col) < int'(lane_x[lane]) + int'(read_x)
+              && row >= int'(lane_y[lane])
+              && row < int'(lane_y[lane]) + int'(read_y)) begin
             sampled[FP_COLS*row+col] = 1'b1;
           end
         end
