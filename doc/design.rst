@@ -187,9 +187,9 @@ eight columns of it, the topmost of those, and the ones among them whose
 blocks end within its five rows. Those lanes form one request; the quad stays
 until no lane is left, stalling the stages before it. The comparisons
 between every pair of lanes are registered the clock before, so the loop
-itself is a few gates of one-hot logic. At 1:1 and for upscales a quad with
-filters of up to five taps is always one request, and a warp quad is one
-request for rotations up to 19 degrees at 1:1.
+itself is a few gates of one-hot logic. Without transpose, at 1:1 and for
+upscales, a quad with filters of up to five taps is always one request, and a
+warp quad is one request for rotations up to 19 degrees at 1:1.
 
 A 10-tap filter does not fit a footprint, so its taps are read in pieces. A
 10-tap horizontal filter reads a window of 16 columns as two records, the left
