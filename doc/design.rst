@@ -882,58 +882,94 @@ single small cells, and paths from ports carry the whole port delay, so it
 is much lower. It shows where layout repair has the most work, not whether
 the clock is met.
 
-Results, measured by ``make synth`` (areas include the macros). Rows marked
-(*) come from the RTL before the colour stages landed, because their runs on
-the current RTL did not finish in time; the small build's row also predates
-the pairwise way pick of ``afl_cache_ways``.
+Results, measured by ``make synth`` and its single runs (areas include the
+macros). The last column names the target that measured each row. Rows
+marked ``make synth`` come from the last full run and were not run again
+since; those units may have changed after it.
 
-===== ================ ========== ============ ========== ============ ======= ====================================================================================
-build unit             slack (ps) netlist (ps) area (um2) of it macros flops   RAM macros
-===== ================ ========== ============ ========== ============ ======= ====================================================================================
-large front end        19         -210         46,586     1,147        97,638  5 fakeregfile_64x64
-large tile scheduler   0          23           1,934      0            2,503   none
-large geometry         -86        -2154        33,878     4,403        42,221  16 fakeregfile_128x64
-large chroma windows   21         -60          2,132      0            3,013   none
-large surface cache    42         -394         71,423     26,968       36,955  64 fakeram7_128x64, 18 fakeregfile_128x64
-large read DMA         10         -38          2,005      0            3,366   none
-large unpack and CUPS  6          -311         74,699     0            61,934  none
-large resampler        7          -968         104,478    11,008       109,592 40 fakeregfile_128x64
-large input color (*)  99         396          10,006     0            21,473  none
-large blender          61         -157         35,197     17,612       23,096  64 fakeregfile_128x64
-large TNR              1044       1234         60         0            2       none
-large output color (*) 43         -98          6,991      0            12,275  none
-large write DMA        6          -37          6,176      1,731        8,422   21 fakeregfile_32x46
-small whole (*)        -120       -505         276,252    52,565       250,545 94 fakeregfile_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64
-===== ================ ========== ============ ========== ============ ======= ====================================================================================
+===== =============== ========== ============ ========== ============ ======= ==================================================================================== ==============================
+build unit            slack (ps) netlist (ps) area (um2) of it macros flops   RAM macros                                                                           measured by
+===== =============== ========== ============ ========== ============ ======= ==================================================================================== ==============================
+large front end       19         -210         46,586     1,147        97,638  5 fakeregfile_64x64                                                                  ``make synth``
+large tile scheduler  0          23           1,934      0            2,503   none                                                                                 ``make synth``
+large geometry        2          -1967        36,123     4,403        47,340  16 fakeregfile_128x64                                                                ``make synth-large-geom``
+large chroma windows  21         -60          2,132      0            3,013   none                                                                                 ``make synth``
+large surface cache   42         -394         71,423     26,968       36,955  64 fakeram7_128x64, 18 fakeregfile_128x64                                            ``make synth``
+large read DMA        10         -38          2,005      0            3,366   none                                                                                 ``make synth``
+large unpack and CUPS 6          -311         74,699     0            61,934  none                                                                                 ``make synth``
+large resampler       7          -968         104,478    11,008       109,592 40 fakeregfile_128x64                                                                ``make synth``
+large input color     -153       -7030        284,178    24,767       316,168 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
+large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                ``make synth``
+large TNR             -5         -397         110,979    25,894       60,975  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
+large output color    -104       -499         64,249     0            76,113  none                                                                                 ``make synth-large-out_color``
+large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46                                                                 ``make synth``
+small whole (*)       -120       -505         276,252    52,565       250,545 94 fakeregfile_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth``
+===== =============== ========== ============ ========== ============ ======= ==================================================================================== ==============================
 
 The latest path of each run by the estimate:
 
-===== ================ ========== ===========================================================================================================================
-build unit             slack (ps) latest path (start to end)
-===== ================ ========== ===========================================================================================================================
-large front end        19         u_check.slot1_q[603] to u_check.mesh_regions_bad2_q
-large tile scheduler   0          issue_pass_q[0] to u_walk.y_end_q[16]
-large geometry         -86        u_warp.u_persp.step_2[2] to u_warp.u_persp.lane_step_3[180]
-large chroma windows   21         u_in_skid.out_data_q[273] to next_x1_1[11]
-large surface cache    42         u_fill_req.row_offset_3[0] to u_fill_req.req_4[82]
-large read DMA         10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
-large unpack and CUPS  6          u_cups.vertical_q[101] to u_cups.g_row[2].u_row.product_1[1374]
-large resampler        7          g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[1][1][0] to g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[2][0][29]
-large input color (*)  99         u_out.in_ready_q to u_out.skid_data_q[271]
-large blender          61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
-large TNR              1044       u_tap_skid.in_ready_q to tap_in_ready
-large output color (*) 43         cfg_cfg[544] to u_addr.column_base_q[39]
-large write DMA        6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
-small whole (*)        -120       u_cache.u_ways.ways_q[0] to u_cache.u_ways.ways_q[15]
-===== ================ ========== ===========================================================================================================================
+===== =============== ========== ===========================================================================================================================
+build unit            slack (ps) latest path (start to end)
+===== =============== ========== ===========================================================================================================================
+large front end       19         u_check.slot1_q[603] to u_check.mesh_regions_bad2_q
+large tile scheduler  0          issue_pass_q[0] to u_walk.y_end_q[16]
+large geometry        2          u_warp.u_persp.g_lane[1].u_lane.recip_2[12] to u_warp.u_persp.g_lane[1].u_lane.parts_v_3[55]
+large chroma windows  21         u_in_skid.out_data_q[273] to next_x1_1[11]
+large surface cache   42         u_fill_req.row_offset_3[0] to u_fill_req.req_4[82]
+large read DMA        10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
+large unpack and CUPS 6          u_cups.vertical_q[101] to u_cups.g_row[2].u_row.product_1[1374]
+large resampler       7          g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[1][1][0] to g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[2][0][29]
+large input color     -153       g_segment[5].u_stage.out_side[106] to g_lane[2].u_tone.item_q[0][15]
+large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
+large TNR             -5         u_core.g_lane[3].g_channel[1].u_bilateral.part_q[112] to u_core.g_lane[3].g_channel[1].u_bilateral.sum_q[5][29]
+large output color    -104       u_ocsc0.g_lane[0].u_matrix.term_q[1][1][3] to u_ocsc0.g_lane[0].u_matrix.pair_q[1][0][33]
+large write DMA       6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
+small whole (*)       -120       u_cache.u_ways.ways_q[0] to u_cache.u_ways.ways_q[15]
+===== =============== ========== ===========================================================================================================================
 
-Two runs miss the clock. The geometry engine misses by 86 ps on the
-perspective lane steps (a 49-bit add after the lane selects in
-``afl_geom_persp``), and its next path is a 33-bit subtract in
-``afl_geom_mesh`` that synthesis builds as a ripple of full adders. The
-small build whole missed by 120 ps on the cache's way pick, which chained
-four multiply-and-compare steps in one cycle and now compares every pair of
-shapes at once. TNR moves no data yet, so its row covers its ports alone.
+The input colour unit is timed a little differently. Its LUT banks hold 112
+copies of the flop array ``afl_ram_nr1w``, and built flat its run did not
+finish in the time we had, so its run (and the small build's) keeps that
+module whole and builds it once for all copies (``SYNTH_KEEP`` in the
+Makefile). Synthesis then reports the lower of its estimate and a timing of
+the whole design with the estimate's wires and ideal clocks, which is the
+stricter of the two.
+
+Three units missed the clock on the RTL they were measured on, each on a
+wide add or a slot select in front of a multiply, and each path has been
+restructured since without a change of latency. TNR missed by 5 ps on the
+bilateral filter's total of five row sums (a five-input 30-bit add). The
+total is now kept in carry-save form, and the final add moved into the next
+stage, which only copied it. The output colour unit missed by 70 ps on the
+54-bit offset add of ``afl_mat34_fixed`` in OCSC1. Once that matrix summed
+in carry-save form, the next run missed by 104 ps on the 94-bit pair add of
+``afl_mat34_float`` in OCSC0, which was then split the same way and has not
+been synthesized again. The input colour unit missed by 254 ps from the
+configuration port through the eight-way slot select to the first multiply
+of the RGB-to-LMS matrix. With the slot settings of each segment registered
+as its item enters, it missed by 153 ps on the tone map's blend weight (a
+slot-selected gap inverse, a 17-bit subtract and a 17 x 25 multiply in one
+stage), which now takes two stages. Its next paths by the estimate were a 28
+x 17 multiply of the fixed-point matrix behind the buffered fan-out of its
+input (-13 ps) and the 94-bit pair add of the floating-point matrix (-12
+ps), split since.
+
+The geometry engine now meets the clock. Its netlist figure (-1,967 ps) is a
+single full adder in the mesh fetch that drives the write address of all 16
+point-buffer macros, which layout repair will buffer.
+
+The input colour unit is by far the largest, at 284,178 um2 with 316,168
+flops. Its curve working sets and job curves are flop arrays of 131 Kbit,
+each read by all four lanes, and the delay lines of its ten segments carry
+the 512-bit value of the quad beside every one of the 112 arithmetic stages
+(57 Kbit).
+
+The small build's row (*) predates the colour stages and the pairwise way
+pick of ``afl_cache_ways``. Its run on the current RTL was stopped after 22
+minutes at a machine load of about 100, with under four minutes of processor
+time, still in its word-level steps. The geometry row was measured before
+the 10-tap changes to the geometry engine were merged.
+
 The deepest logic in the cache is its allocate stage, which picks the line
 to fill, its set and a victim way and decodes the tag write in one cycle. It
 meets the estimate; about a third of its netlist path is unbuffered fan-out.
