@@ -896,9 +896,9 @@ large geometry        2          -1967        36,123     4,403        47,340  16
 large chroma windows  21         -60          2,132      0            3,013   none                                                                                 ``make synth``
 large surface cache   42         -394         71,423     26,968       36,955  64 fakeram7_128x64, 18 fakeregfile_128x64                                            ``make synth``
 large read DMA        10         -38          2,005      0            3,366   none                                                                                 ``make synth``
-large unpack and CUPS 6          -311         74,699     0            61,934  none                                                                                 ``make synth``
+large unpack and CUPS 0          -237         75,047     0            62,368  none                                                                                 ``make synth-large-unpack``
 large resampler       7          -968         104,478    11,008       109,592 40 fakeregfile_128x64                                                                ``make synth``
-large input color     -153       -7030        284,178    24,767       316,168 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
+large input color     -72        -6988        281,547    24,767       315,212 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
 large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                ``make synth``
 large TNR             -5         -397         110,979    25,894       60,975  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
 large output color    -104       -499         64,249     0            76,113  none                                                                                 ``make synth-large-out_color``
@@ -917,9 +917,9 @@ large geometry        2          u_warp.u_persp.g_lane[1].u_lane.recip_2[12] to 
 large chroma windows  21         u_in_skid.out_data_q[273] to next_x1_1[11]
 large surface cache   42         u_fill_req.row_offset_3[0] to u_fill_req.req_4[82]
 large read DMA        10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
-large unpack and CUPS 6          u_cups.vertical_q[101] to u_cups.g_row[2].u_row.product_1[1374]
+large unpack and CUPS 0          u_cups.vertical_q[31] to u_cups.g_row[0].u_row.product_1[1185]
 large resampler       7          g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[1][1][0] to g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[2][0][29]
-large input color     -153       g_segment[5].u_stage.out_side[106] to g_lane[2].u_tone.item_q[0][15]
+large input color     -72        g_segment[2].u_stage.out_value[209] to g_lane[1].u_lms.low_q[359]
 large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
 large TNR             -5         u_core.g_lane[3].g_channel[1].u_bilateral.part_q[112] to u_core.g_lane[3].g_channel[1].u_bilateral.sum_q[5][29]
 large output color    -104       u_ocsc0.g_lane[0].u_matrix.term_q[1][1][3] to u_ocsc0.g_lane[0].u_matrix.pair_q[1][0][33]
@@ -935,30 +935,31 @@ Makefile). Synthesis then reports the lower of its estimate and a timing of
 the whole design with the estimate's wires and ideal clocks, which is the
 stricter of the two.
 
-Three units missed the clock on the RTL they were measured on, each on a
-wide add or a slot select in front of a multiply, and each path has been
-restructured since without a change of latency. TNR missed by 5 ps on the
-bilateral filter's total of five row sums (a five-input 30-bit add). The
-total is now kept in carry-save form, and the final add moved into the next
-stage, which only copied it. The output colour unit missed by 70 ps on the
-54-bit offset add of ``afl_mat34_fixed`` in OCSC1. Once that matrix summed
-in carry-save form, the next run missed by 104 ps on the 94-bit pair add of
+Three units miss the clock. Each failing path was restructured without a
+change of latency, and the unit was synthesized again where time allowed.
+TNR missed by 5 ps on the bilateral filter's total of five row sums (a
+five-input 30-bit add). The total is now kept in carry-save form, and the
+final add moved into the next stage, which only copied it; TNR has not been
+synthesized again. The output colour unit missed by 70 ps on the 54-bit
+offset add of ``afl_mat34_fixed`` in OCSC1. Once that matrix summed in
+carry-save form, the next run missed by 104 ps on the 94-bit pair add of
 ``afl_mat34_float`` in OCSC0, which was then split the same way and has not
-been synthesized again. The input colour unit missed by 254 ps from the
-configuration port through the eight-way slot select to the first multiply
-of the RGB-to-LMS matrix. With the slot settings of each segment registered
-as its item enters, it missed by 153 ps on the tone map's blend weight (a
-slot-selected gap inverse, a 17-bit subtract and a 17 x 25 multiply in one
-stage), which now takes two stages. Its next paths by the estimate were a 28
-x 17 multiply of the fixed-point matrix behind the buffered fan-out of its
-input (-13 ps) and the 94-bit pair add of the floating-point matrix (-12
-ps), split since.
+been synthesized again. The input colour unit first missed by 254 ps from
+the configuration port through the eight-way slot select to the first
+multiply of the RGB-to-LMS matrix. With the slot settings of each segment
+registered as its item enters, it missed by 153 ps on the tone map's blend
+weight (a slot-selected gap inverse, a 17-bit subtract and a 17 x 25
+multiply in one stage), which now takes two stages. With that and the split
+floating-point adds it misses by 72 ps, by the timing of the whole, from a
+segment's value register through its fan-out to the first half-product
+multiply of the same matrix (``afl_mat34_float`` stage 1); the estimate's
+own paths are within 10 ps. That path is not changed yet.
 
 The geometry engine now meets the clock. Its netlist figure (-1,967 ps) is a
 single full adder in the mesh fetch that drives the write address of all 16
 point-buffer macros, which layout repair will buffer.
 
-The input colour unit is by far the largest, at 284,178 um2 with 316,168
+The input colour unit is by far the largest, at 281,547 um2 with 315,212
 flops. Its curve working sets and job curves are flop arrays of 131 Kbit,
 each read by all four lanes, and the delay lines of its ten segments carry
 the 512-bit value of the quad beside every one of the 112 arithmetic stages
