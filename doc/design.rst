@@ -900,7 +900,7 @@ large unpack and CUPS 0          -237         75,047     0            62,368  no
 large resampler       7          -968         104,478    11,008       109,592 40 fakeregfile_128x64                                                                ``make synth``
 large input color     -72        -6988        281,547    24,767       315,212 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
 large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                ``make synth``
-large TNR             -5         -397         110,979    25,894       60,975  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
+large TNR             0          -447         112,036    25,894       62,101  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
 large output color    -104       -499         64,249     0            76,113  none                                                                                 ``make synth-large-out_color``
 large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46                                                                 ``make synth``
 small whole (*)       -120       -505         276,252    52,565       250,545 94 fakeregfile_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth``
@@ -921,7 +921,7 @@ large unpack and CUPS 0          u_cups.vertical_q[31] to u_cups.g_row[0].u_row.
 large resampler       7          g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[1][1][0] to g_lane[0].g_comp[0].u_block.g_row[4].u_dot.level_q[2][0][29]
 large input color     -72        g_segment[2].u_stage.out_value[209] to g_lane[1].u_lms.low_q[359]
 large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
-large TNR             -5         u_core.g_lane[3].g_channel[1].u_bilateral.part_q[112] to u_core.g_lane[3].g_channel[1].u_bilateral.sum_q[5][29]
+large TNR             0          u_core.g_lane[1].g_channel[1].u_bilateral.weight_q[136] to u_core.g_lane[1].g_channel[1].u_bilateral.product_q[399]
 large output color    -104       u_ocsc0.g_lane[0].u_matrix.term_q[1][1][3] to u_ocsc0.g_lane[0].u_matrix.pair_q[1][0][33]
 large write DMA       6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
 small whole (*)       -120       u_cache.u_ways.ways_q[0] to u_cache.u_ways.ways_q[15]
@@ -935,25 +935,25 @@ Makefile). Synthesis then reports the lower of its estimate and a timing of
 the whole design with the estimate's wires and ideal clocks, which is the
 stricter of the two.
 
-Three units miss the clock. Each failing path was restructured without a
+Two units miss the clock. Each failing path was restructured without a
 change of latency, and the unit was synthesized again where time allowed.
 TNR missed by 5 ps on the bilateral filter's total of five row sums (a
 five-input 30-bit add). The total is now kept in carry-save form, and the
-final add moved into the next stage, which only copied it; TNR has not been
-synthesized again. The output colour unit missed by 70 ps on the 54-bit
-offset add of ``afl_mat34_fixed`` in OCSC1. Once that matrix summed in
-carry-save form, the next run missed by 104 ps on the 94-bit pair add of
-``afl_mat34_float`` in OCSC0, which was then split the same way and has not
-been synthesized again. The input colour unit first missed by 254 ps from
-the configuration port through the eight-way slot select to the first
-multiply of the RGB-to-LMS matrix. With the slot settings of each segment
-registered as its item enters, it missed by 153 ps on the tone map's blend
-weight (a slot-selected gap inverse, a 17-bit subtract and a 17 x 25
-multiply in one stage), which now takes two stages. With that and the split
-floating-point adds it misses by 72 ps, by the timing of the whole, from a
-segment's value register through its fan-out to the first half-product
-multiply of the same matrix (``afl_mat34_float`` stage 1); the estimate's
-own paths are within 10 ps. That path is not changed yet.
+final add moved into the next stage, which only copied it, and TNR now meets
+the clock. The output colour unit missed by 70 ps on the 54-bit offset add
+of ``afl_mat34_fixed`` in OCSC1. Once that matrix summed in carry-save form,
+the next run missed by 104 ps on the 94-bit pair add of ``afl_mat34_float``
+in OCSC0, which was then split the same way and has not been synthesized
+again. The input colour unit first missed by 254 ps from the configuration
+port through the eight-way slot select to the first multiply of the
+RGB-to-LMS matrix. With the slot settings of each segment registered as its
+item enters, it missed by 153 ps on the tone map's blend weight (a
+slot-selected gap inverse, a 17-bit subtract and a 17 x 25 multiply in one
+stage), which now takes two stages. With that and the split floating-point
+adds it misses by 72 ps, by the timing of the whole, from a segment's value
+register through its fan-out to the first half-product multiply of the same
+matrix (``afl_mat34_float`` stage 1); the estimate's own paths are within 10
+ps. That path is not changed yet.
 
 The geometry engine now meets the clock. Its netlist figure (-1,967 ps) is a
 single full adder in the mesh fetch that drives the write address of all 16
