@@ -1449,9 +1449,10 @@ with the output client by the weights ``WeightOut``, ``WeightTnr`` and
 ``WeightAlpha``. The write DMA sends one burst at a time to the AW channel
 and picks it from the clients that have a burst ready, in the order output,
 TNR, alpha. A client keeps the grant for up to weight + 1 bursts in a row
-(1 to 8) while it has bursts ready; then the next ready client after it in
-that order, wrapping around, takes over. A client with no burst ready is
-passed over at once. The weights change the shares of the write channel
+(1 to 8); then the next ready client after it in that order, wrapping
+around, takes over. A client with no burst ready is passed over at once, and
+a client that pauses keeps its count until another client is granted, so
+no client gets more than weight + 1 bursts in a row while another waits. The weights change the shares of the write channel
 under contention, never a result. TNR writes each byte of the TNR frame and alpha surface
 exactly once; pixels outside the image are never written. The order of
 writes across the output, TNR frame, alpha and apron surfaces is free. The

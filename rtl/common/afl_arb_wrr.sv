@@ -4,7 +4,8 @@
 // plain round robin. The pointer stays on a requester for weight + 1 grants
 // (counted on advance) and then moves past it. When the grant goes to anyone
 // other than the pointer's requester, the pointer jumps there and counting
-// starts afresh.
+// starts afresh. A requester that pauses keeps its count, so its run of
+// grants never passes weight + 1 while others wait.
 module afl_arb_wrr #(
     parameter int unsigned N = 4,
     parameter int unsigned WEIGHT_WIDTH = 3
@@ -28,7 +29,6 @@ module afl_arb_wrr #(
   logic [IndexWidth-1:0] granted;
   logic [WEIGHT_WIDTH-1:0] used;
   logic [WEIGHT_WIDTH-1:0] granted_weight;
-  logic pointer_requesting;
   logic last_grant;
 
   // Requesters at or above the pointer
@@ -48,14 +48,10 @@ module afl_arb_wrr #(
   always_comb begin
     granted = '0;
     granted_weight = '0;
-    pointer_requesting = 1'b0;
     for (int unsigned i = 0; i < N; i++) begin
       if (grant[i]) begin
         granted |= IndexWidth'(i);
         granted_weight |= weight[i];
-      end
-      if (pointer_q == IndexWidth'(i)) begin
-        pointer_requesting = req[i];
       end
     end
   end
@@ -76,8 +72,6 @@ module afl_arb_wrr #(
         pointer_q <= granted;
         used_q <= used + 1'b1;
       end
-    end else if (!pointer_requesting) begin
-      used_q <= '0;
     end
   end
 

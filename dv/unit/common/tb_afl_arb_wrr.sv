@@ -68,8 +68,6 @@ module tb_afl_arb_wrr;
           pointer <= winner;
           used <= taken;
         end
-      end else if (!req[pointer]) begin
-        used <= 0;
       end
     end
   end
