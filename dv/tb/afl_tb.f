@@ -2,4 +2,5 @@
 -f dv/model/afl_model.f
 +incdir+dv/tests
 dv/tests/afl_tests_pkg.sv
+dv/tb/afl_tb_stall_profile.sv
 dv/tb/afl_tb_top.sv

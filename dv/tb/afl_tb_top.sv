@@ -127,6 +127,10 @@ module tb;
     .pslverr(apb_if.pslverr)
   );
 
+`ifndef AFL_ENV_SELFTEST
+  afl_tb_stall_profile stall_profile (.clk(clk));
+`endif
+
   // Test dispatch
   initial begin : main
     static string test_name = "";

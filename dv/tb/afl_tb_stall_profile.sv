@@ -1,0 +1,146 @@
+// Stall profile of the source path, printed after each job with +stall_profile
+module afl_tb_stall_profile (
+    input logic clk
+);
+
+  localparam int unsigned Streams = 17;
+  localparam int unsigned Reasons = 6;
+
+  bit enabled;
+  logic active;
+  logic [Streams-1:0] valid;
+  logic [Streams-1:0] ready;
+  logic [Reasons-1:0] reason;
+  longint unsigned fired[Streams];
+  longint unsigned blocked[Streams];
+  longint unsigned starved[Streams];
+  longint unsigned reason_count[Reasons];
+  longint unsigned latency_sum;
+  longint unsigned tracker_sum;
+  longint unsigned cycles;
+  int unsigned jobs;
+
+  string stream_name[Streams] = '{
+      "pass",
+      "walk item",
+      "warp lanes",
+      "fp taps",
+      "split request",
+      "luma request",
+      "cache request",
+      "cache lookup",
+      "cache resolved",
+      "cache alloc",
+      "cache head",
+      "footprint data",
+      "components",
+      "resampled",
+      "colour",
+      "drain",
+      "AR"
+  };
+  string reason_name[Reasons] = '{
+      "head waits on a fill",
+      "head waits on room",
+      "head loses to a fill",
+      "alloc has no way",
+      "R beat",
+      "R withheld with data owed"
+  };
+
+  initial enabled = $test$plusargs("stall_profile");
+
+  // Streams
+  assign active = tb.dut.cfg_bus.job_active;
+  assign valid = {
+    tb.rd_if.arvalid,
+    tb.dut.drain_stream.valid,
+    tb.dut.color_stream.valid,
+    tb.dut.scaled_stream.valid,
+    tb.dut.fp_comp_stream.valid,
+    tb.dut.fp_data_stream.valid,
+    tb.dut.u_cache.head_valid,
+    tb.dut.u_cache.alloc_valid,
+    tb.dut.u_cache.resolved_valid,
+    tb.dut.u_cache.lookup_valid,
+    tb.dut.fp_req_stream.valid,
+    tb.dut.luma_req_stream.valid,
+    tb.dut.u_geom.req_valid,
+    tb.dut.u_geom.taps_valid,
+    tb.dut.u_geom.lanes_valid,
+    tb.dut.u_geom.item_valid,
+    tb.dut.pass_stream.valid
+  };
+  assign ready = {
+    tb.rd_if.arready,
+    tb.dut.drain_stream.ready,
+    tb.dut.color_stream.ready,
+    tb.dut.scaled_stream.ready,
+    tb.dut.fp_comp_stream.ready,
+    tb.dut.fp_data_stream.ready,
+    tb.dut.u_cache.head_ready,
+    tb.dut.u_cache.alloc_ready,
+    tb.dut.u_cache.resolved_ready,
+    tb.dut.u_cache.lookup_ready,
+    tb.dut.fp_req_stream.ready,
+    tb.dut.luma_req_stream.ready,
+    tb.dut.u_geom.req_ready,
+    tb.dut.u_geom.taps_ready,
+    tb.dut.u_geom.lanes_ready,
+    tb.dut.u_geom.item_ready,
+    tb.dut.pass_stream.ready
+  };
+
+  // Reasons
+  assign reason = {
+    tb.rd_if.rvalid == 1'b0 && tb.dut.u_rd_dma.u_tracker.free_q != '1,
+    tb.rd_if.rvalid && tb.rd_if.rready,
+    tb.dut.u_cache.u_tags.held_q && tb.dut.u_cache.u_tags.pending != '0
+        && tb.dut.u_cache.u_tags.candidates == '0,
+    tb.dut.u_cache.head_valid && tb.dut.u_cache.u_data.fill_conflict,
+    tb.dut.u_cache.head_valid && !tb.dut.u_cache.u_data.room,
+    tb.dut.u_cache.head_valid && !tb.dut.u_cache.u_data.lines_ready
+  };
+
+  always @(posedge clk) begin
+    if (enabled && active) begin
+      cycles++;
+      latency_sum += tb.dut.u_cache.latency_count;
+      tracker_sum += $countones(~tb.dut.u_rd_dma.u_tracker.free_q);
+      for (int i = 0; i < Streams; i++) begin
+        if (valid[i] && ready[i]) fired[i]++;
+        else if (valid[i]) blocked[i]++;
+        else starved[i]++;
+      end
+      for (int i = 0; i < Reasons; i++) reason_count[i] += longint'(reason[i]);
+    end
+  end
+
+  // Report at job end
+  always @(negedge active) begin
+    if (enabled && cycles != 0) begin
+      $display("STALL job %0d: %0d cycles, latency FIFO %0.1f, tracker entries %0.1f", jobs,
+               cycles, real'(latency_sum) / real'(cycles), real'(tracker_sum) / real'(cycles));
+      for (int i = 0; i < Streams; i++) begin
+        $display("STALL   %-16s fired %5.1f %%  blocked %5.1f %%  starved %5.1f %%", stream_name[i],
+                 100.0 * real'(fired[i]) / real'(cycles), 100.0 * real'(blocked[i]) / real'(cycles),
+                 100.0 * real'(starved[i]) / real'(cycles));
+      end
+      for (int i = 0; i < Reasons; i++) begin
+        $display("STALL   %-26s %5.1f %%", reason_name[i],
+                 100.0 * real'(reason_count[i]) / real'(cycles));
+      end
+    end
+    jobs++;
+    cycles = 0;
+    latency_sum = 0;
+    tracker_sum = 0;
+    foreach (fired[i]) begin
+      fired[i]   = 0;
+      blocked[i] = 0;
+      starved[i] = 0;
+    end
+    foreach (reason_count[i]) reason_count[i] = 0;
+  end
+
+endmodule
