@@ -58,10 +58,16 @@ module afl_unpack_cups
   afl_sample_t [CUPS_ENTRIES-1:0][CUPS_WIN_ROWS-1:0][CUPS_WIN_COLS-1:0] window_v;
   afl_cups_win_t [CUPS_ENTRIES-1:0] window_bounds;
 
+  logic window_room;
+  logic unpack_enable;
+
   afl_cups_window u_window (
       .clk   (clk),
+      .rst_n (rst_n),
       .slot  (slot_fields),
-      .write (data_valid && data_ready && window_read),
+      .accept(data_valid && window_read),
+      .room  (window_room),
+      .commit(unpack_enable),
       .in    (data),
       .u     (window_u),
       .v     (window_v),
@@ -69,13 +75,14 @@ module afl_unpack_cups
   );
 
   // Unpack and upsampler plan
-  logic unpack_enable;
   logic unpacked_valid;
   afl_fp_comp_t unpacked;
   afl_cups_plan_t plan;
   afl_cups_plan_t plan_q;
 
-  assign data_ready = unpack_enable;
+  // A window read waits only for the holding register, and its samples are
+  // written once the footprint ahead of it has left the unpack register.
+  assign data_ready = window_read ? window_room : unpack_enable;
 
   afl_unpack_fmt u_fmt (
       .clk      (clk),
