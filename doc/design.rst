@@ -323,6 +323,16 @@ which footprint columns and rows lie inside the clamp box. Both sides change
 window state in request order, so they always agree, and a window is written
 only after every older luma footprint has taken its taps.
 
+A window read does not wait for that. Unpack takes it off its input at once
+and records its chroma box, so the plan of the next luma footprint already
+sees the new window, while the samples wait in a holding register of
+``afl_cups_window``. They are written in the clock in which the footprint
+ahead leaves the unpack register for the upsampler. A warp footprint spends
+two clocks in the upsampler, so the window read of the next one is hidden
+behind them. When the read waited at the input instead, it cost the
+upsampler a clock, and an NV12 warp with 2-tap chroma reached 1.78 pixels
+per clock in ``perf_warp_yuv`` (now 1.83).
+
 For example, an NV12 pass at 1:1 with 2-tap upsampling starts a 64-pixel tile
 row with two window reads, one for chroma columns 0 to 31 and one from column
 28 on, and the next seven luma rows find their chroma in those two windows.
