@@ -18,6 +18,10 @@ module afl_tb_stall_profile (
   longint unsigned latency_sum;
   longint unsigned tracker_sum;
   longint unsigned cycles;
+  longint unsigned fill_start[afl_pkg::CACHE_SETS][afl_pkg::CACHE_WAYS];
+  longint unsigned fill_sum;
+  longint unsigned fill_count;
+  longint unsigned fill_max;
   int unsigned jobs;
 
   string stream_name[Streams] = '{
@@ -114,6 +118,18 @@ module afl_tb_stall_profile (
       end
       for (int i = 0; i < Reasons; i++) reason_count[i] += longint'(reason[i]);
     end
+
+    // Line fill time, allocation to last word
+    if (enabled && tb.dut.u_cache.u_tags.alloc_fire) begin
+      fill_start[tb.dut.u_cache.u_tags.miss_set][tb.dut.u_cache.u_tags.victim] = cycles;
+    end
+    if (enabled && active && tb.dut.u_cache.done_valid) begin
+      longint unsigned time_taken;
+      time_taken = cycles - fill_start[tb.dut.u_cache.done_set][tb.dut.u_cache.done_way];
+      fill_sum += time_taken;
+      fill_count++;
+      if (time_taken > fill_max) fill_max = time_taken;
+    end
   end
 
   // Report at job end
@@ -122,19 +138,24 @@ module afl_tb_stall_profile (
       $display("STALL job %0d: %0d cycles, latency FIFO %0.1f, tracker entries %0.1f", jobs,
                cycles, real'(latency_sum) / real'(cycles), real'(tracker_sum) / real'(cycles));
       for (int i = 0; i < Streams; i++) begin
-        $display("STALL   %-16s fired %5.1f %%  blocked %5.1f %%  starved %5.1f %%", stream_name[i],
+        $display("STALL   fired %5.1f %%  blocked %5.1f %%  starved %5.1f %%  %s",
                  100.0 * real'(fired[i]) / real'(cycles), 100.0 * real'(blocked[i]) / real'(cycles),
-                 100.0 * real'(starved[i]) / real'(cycles));
+                 100.0 * real'(starved[i]) / real'(cycles), stream_name[i]);
       end
+      $display("STALL   line fills %0d, %0.1f cycles on average, at most %0d", fill_count,
+               real'(fill_sum) / real'(fill_count == 0 ? 1 : fill_count), fill_max);
       for (int i = 0; i < Reasons; i++) begin
-        $display("STALL   %-26s %5.1f %%", reason_name[i],
-                 100.0 * real'(reason_count[i]) / real'(cycles));
+        $display("STALL   %5.1f %%  %s", 100.0 * real'(reason_count[i]) / real'(cycles),
+                 reason_name[i]);
       end
     end
     jobs++;
     cycles = 0;
     latency_sum = 0;
     tracker_sum = 0;
+    fill_sum = 0;
+    fill_count = 0;
+    fill_max = 0;
     foreach (fired[i]) begin
       fired[i]   = 0;
       blocked[i] = 0;
