@@ -146,12 +146,21 @@ module afl_src_cache
   logic fill_write;
   logic fill_urgent;
 
+  logic [CACHE_BANKS-1:0] read_banks;
+
+  always_comb begin
+    for (int b = 0; b < CACHE_BANKS; b++) begin
+      read_banks[b] = head_valid && head.bank[b].valid;
+    end
+  end
+
   afl_cache_fill_buf u_fill_buf (
       .clk       (clk),
       .rst_n     (rst_n),
       .shape_ways(shape_ways),
       .beat_valid(fill.data_valid),
       .beat      (fill.data),
+      .read_banks(read_banks),
       .head_valid(fill_valid),
       .head      (fill_word),
       .head_write(fill_write),
