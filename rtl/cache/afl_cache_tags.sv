@@ -5,6 +5,8 @@
 // while its missing lines are allocated, one per clock, to a free or
 // unreferenced way of the set that no fill is writing; its hits are counted
 // as references in its first cycle there, and each allocation starts a fill.
+// A request leaves for the output register in the clock of its last
+// allocation, so a miss costs no clock of its own.
 module afl_cache_tags
   import afl_pkg::*;
   import afl_cache_pkg::*;
@@ -87,9 +89,6 @@ module afl_cache_tags
     end
   end
 
-  assign in_ready = !held_q || (out_valid && out_ready);
-  assign advance  = in_valid && in_ready;
-
   // ---------------------------------------------------------------------------
   // Allocate stage
   // ---------------------------------------------------------------------------
@@ -138,12 +137,39 @@ module afl_cache_tags
 
   assign alloc_valid = held_q && pending != '0 && candidates != '0;
   assign alloc_fire  = alloc_valid && alloc_ready;
-  assign alloc.slot  = held_lookup_q.meta.slot;
+
+  // Lookup to allocate. In the clock that allocates a line, the next request
+  // finds that line through its tag; any other line of its in the same set
+  // must wait a clock for the set's tags, since the victim may be the way it
+  // hits.
+  logic leave;
+  logic set_clash;
+  logic [FP_LINES-1:0] alloc_hit;
+  logic [FP_LINES-1:0] enter_hit;
+  logic [FP_LINES-1:0][WAY_W-1:0] enter_way;
+
+  always_comb begin
+    set_clash = 1'b0;
+    for (int l = 0; l < FP_LINES; l++) begin
+      logic same_set;
+      same_set = in_lookup.line[l].valid && in_lookup.line[l].set == miss_set;
+      alloc_hit[l] = same_set && in_lookup.line[l].tag == miss_tag
+          && in_lookup.shape == held_lookup_q.shape;
+      if (same_set && !alloc_hit[l]) set_clash = 1'b1;
+      enter_hit[l] = line_hit[l] || (alloc_fire && alloc_hit[l]);
+      enter_way[l] = alloc_fire && alloc_hit[l] ? victim : line_way[l];
+    end
+  end
+
+  assign in_ready = !held_q || (leave && !(alloc_fire && set_clash));
+  assign advance = in_valid && in_ready;
+
+  assign alloc.slot = held_lookup_q.meta.slot;
   assign alloc.plane = held_lookup_q.meta.plane;
-  assign alloc.col   = miss_tag.col;
-  assign alloc.row   = miss_tag.row;
-  assign alloc.set   = miss_set;
-  assign alloc.way   = victim;
+  assign alloc.col = miss_tag.col;
+  assign alloc.row = miss_tag.row;
+  assign alloc.set = miss_set;
+  assign alloc.way = victim;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,15 +177,16 @@ module afl_cache_tags
       fresh_q <= 1'b0;
     end else begin
       fresh_q <= advance;
-      if (in_ready) held_q <= in_valid;
+      if (advance) held_q <= 1'b1;
+      else if (leave) held_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
       held_lookup_q <= in_lookup;
-      resolved_q <= line_hit;
-      way_q <= line_way;
+      resolved_q <= enter_hit;
+      way_q <= enter_way;
     end else if (alloc_fire) begin
       for (int l = 0; l < FP_LINES; l++) begin
         if (miss_line == LINE_SLOT_W'(l)) begin
@@ -171,18 +198,38 @@ module afl_cache_tags
   end
 
   // Resolved request
-  assign out_valid = held_q && pending == '0;
+  logic [FP_LINES-1:0] miss_onehot;
+  logic out_room;
+  resolved_t resolved;
+
+  assign miss_onehot = FP_LINES'(1) << miss_line;
+  assign out_room = !out_valid || out_ready;
+  assign leave = held_q && out_room && (pending == '0 || (alloc_fire && pending == miss_onehot));
 
   always_comb begin
     for (int l = 0; l < FP_LINES; l++) begin
-      out_resolved.line[l].valid = held_lookup_q.line[l].valid;
-      out_resolved.line[l].set = held_lookup_q.line[l].set;
-      out_resolved.line[l].way = way_q[l];
-      out_resolved.swap[l] = shape_even(held_lookup_q.shape) && held_lookup_q.line[l].set[SET_W-1];
+      resolved.line[l].valid = held_lookup_q.line[l].valid;
+      resolved.line[l].set = held_lookup_q.line[l].set;
+      resolved.line[l].way = alloc_fire && miss_line == LINE_SLOT_W'(l) ? victim : way_q[l];
+      resolved.swap[l] = shape_even(held_lookup_q.shape) && held_lookup_q.line[l].set[SET_W-1];
     end
-    out_resolved.word  = held_lookup_q.word;
-    out_resolved.steer = held_lookup_q.steer;
-    out_resolved.meta  = held_lookup_q.meta;
+    resolved.word  = held_lookup_q.word;
+    resolved.steer = held_lookup_q.steer;
+    resolved.meta  = held_lookup_q.meta;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (out_room) begin
+      out_valid <= leave;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leave) begin
+      out_resolved <= resolved;
+    end
   end
 
   // ---------------------------------------------------------------------------
