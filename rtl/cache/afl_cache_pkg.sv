@@ -26,7 +26,7 @@ package afl_cache_pkg;
   // Reference counts cover the latency FIFO plus the tag and bank-map stages
   localparam int unsigned REF_W = 9;
 
-  localparam int unsigned LATENCY_DEPTH = 256;
+  localparam int unsigned LATENCY_DEPTH = 384;
 
   typedef logic [1:0] bpp_log_t;
 
