@@ -256,20 +256,35 @@ columns and rows and produces up to ten line lookups with their sets.
 ``afl_cache_tags`` compares each set against the one line that falls in it,
 then allocates at most one miss per clock, preferring a free way and else an
 unreferenced, settled one; a line with references or a fill in flight is
-never replaced. Reference counts rise at lookup and fall when the data stage
-issues the read. A request for a line whose fill is still in flight finds its
+never replaced. A request leaves for the latency FIFO in the clock that
+allocates its last miss, so a request with one miss takes one clock like a
+hit. The next request is looked up in that same clock and finds the line
+being allocated by its tag. Only if it has another line in that set does it
+wait a clock, because the set's tags change at that edge and the victim may be
+the way it would hit. Reference counts rise at lookup and fall when the data
+stage issues the read. A request for a line whose fill is still in flight finds its
 tag and simply waits for it, so misses merge here and the read DMA's miss
 tracker only ever sees distinct lines. ``afl_cache_ways`` assigns ways to
 shapes at job start, one per shape in use and the rest in proportion to
 streams.
 
-The request then waits in the 256-entry latency FIFO
+The request then waits in the 384-entry latency FIFO
 (``afl_cache_latency_fifo``, RAM-backed) while its fills are in flight.
+With 200 clocks of read latency a line fill takes 250 to 350 clocks from
+allocation to its last word at the rates of ``perf_warp``, so 256 entries,
+the first size, left the data stage waiting on fills on about 12 % of the
+clocks of a 4 pixel-per-clock warp.
 ``afl_cache_data`` issues requests in order once all their lines are valid,
 reads the up to fifteen words from distinct banks in one cycle and assembles
 the 8x5 footprint of up to 8 bytes per pixel. ``afl_cache_fill_buf`` takes
-one fill beat per cycle, writes a word when its bank is not being read, takes
-priority when nearly full, and marks a line valid when its last word is in.
+one fill beat per cycle and queues up to 16 words. Each clock it writes the
+oldest word whose bank the oldest request leaves alone, or else the oldest
+word if its bank is not read. Written words leave the queue in order, and a
+line turns valid when its last word leaves. Once 14 words wait, the oldest is
+written whatever the data stage reads. Consecutive warp quads read nearly the
+same banks for many clocks, so when only the oldest word could be written,
+the queue filled and reads lost about 12 % of the clocks to fill writes in
+``perf_warp``.
 Fill requests (``afl_cache_fill_req``) are clipped to the plane's padded
 width and height, so the cache never reads outside a plane.
 
@@ -738,7 +753,7 @@ halo does not show. The footprints are the LEF sizes, held in
 RAM                             organization                     bits
 =============================== ================================ ==========
 surface cache data              16 banks x 128 x 256, one port   512 K
-cache latency FIFO              256 x 493, 1R1W                  126 K
+cache latency FIFO              384 x 493, 1R1W                  189 K
 mesh point buffer               4 banks x 90 x 256, 1R1W         92 K
 scaler coefficient copies       5 x 512 x (40 + 10), 1R1W        128 K
 tile accumulators               2 x 4 lanes x 512 x 80, 1R1W     320 K
@@ -880,8 +895,9 @@ would need 72 macros (7,354 um2), 21 to 23 bits 96, and 24 bits 108 (11,031
 um2). The strip-buffer path is not built yet, so these figures are its plan
 and the synthesis tables do not contain it.
 
-The cache latency FIFO holds 256 entries of 493 bits in 16
-``fakeregfile_128x64`` (4,403 um2 by Liberty, 6 % of the cache). An entry
+The cache latency FIFO holds 384 entries of 493 bits in 24
+``fakeregfile_128x64`` (6,605 um2 by Liberty, against 4,403 um2 for the 16
+macros of the first 256 entries, which were 6 % of the cache). An entry
 carries the line slots (10 x 9 bits, for releasing references), the bank
 read addresses (16 x 8), the steering (77) and the record with its slot,
 plane and no-fetch flag (198). Working the bank addresses out after the FIFO
