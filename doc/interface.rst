@@ -1421,18 +1421,25 @@ per output pixel, so the source reads usually set a lower rate.
 A warp quad whose pixels' tap blocks fit one footprint (see "Warp
 footprints") takes one clock, so perspective, affine and mesh passes run at
 PPC pixels per clock, and a quad split into n footprints takes n clocks. The
-mesh reads add to the source reads. With 200 clocks of read latency, read
-data never withheld and no other reads on the bus, a mesh slot filling a
-512x256 destination in 64x32 passes measures:
+mesh reads add to the source reads. With 200 clocks of read latency, at most
+64 reads in flight, read data never withheld and no other reads on the bus,
+a mesh slot with 64Bx4 lines that turns a 512x256 ARGB8 source by 4 degrees
+in 64x32 passes measures these pixels per clock:
 
-======= ================ =====================================
-spacing pixels per clock passes that wait on the mesh at start
-======= ================ =====================================
-1       2.31             all
-4       3.97             none
-16      3.97             none
-======= ================ =====================================
+======= =============== =========== =====================================
+spacing geometry engine whole block passes that wait on the mesh at start
+======= =============== =========== =====================================
+1       2.31            2.05        all
+4       3.97            3.58        none
+16      3.97            3.58        none
+======= =============== =========== =====================================
 
-At spacing 1 the mesh is 8 bytes per pixel. The mesh reads are limited to
-16 bursts of at most 256 bytes in flight, about 20 bytes per clock at that
-latency, so the walk waits on the mesh throughout such a pass.
+The geometry engine's figures are from its own testbench, which reads only
+the mesh. At spacing 1 the mesh is 8 bytes per pixel. The mesh reads are
+limited to 16 bursts of at most 256 bytes in flight, about 20 bytes per
+clock at that latency, so the walk waits on the mesh throughout such a pass.
+In the whole block the source lines add about 5 bytes per pixel on the same
+read bus, which is then busy on more than 80 % of the clocks and sets the
+rate. At spacing 4 and 16 the source reads set it: a 64Bx4 line is read as
+four bursts of two beats, and 64 reads in flight return about 0.63 beats per
+clock, which is what 3.6 pixels per clock of this warp take.
