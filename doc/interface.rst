@@ -1534,9 +1534,9 @@ in 64x32 passes measures these pixels per clock:
 ======= =============== =========== =====================================
 spacing geometry engine whole block passes that wait on the mesh at start
 ======= =============== =========== =====================================
-1       2.31            2.05        all
-4       3.97            3.58        none
-16      3.97            3.58        none
+1       2.31            2.0         all
+4       3.97            3.6         none
+16      3.97            3.7         none
 ======= =============== =========== =====================================
 
 The geometry engine's figures are from its own testbench, which reads only
@@ -1547,4 +1547,5 @@ In the whole block the source lines add about 5 bytes per pixel on the same
 read bus, which is then busy on more than 80 % of the clocks and sets the
 rate. At spacing 4 and 16 the source reads set it: a 64Bx4 line is read as
 four bursts of two beats, and 64 reads in flight return about 0.63 beats per
-clock, which is what 3.6 pixels per clock of this warp take.
+clock, which is what 3.6 pixels per clock of this warp take. At spacing 4
+the mesh bursts take some of those 64 places as well.

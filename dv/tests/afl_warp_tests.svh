@@ -368,7 +368,7 @@ class afl_perf_warp_test extends afl_warp_test;
   localparam int unsigned WIDTH = 512;
   localparam int unsigned HEIGHT = 256;
   localparam real MESH_SHARE = 0.9;
-  localparam real STATED_MESH_RATE[3] = '{2.05, 3.58, 3.58};
+  localparam real STATED_MESH_RATE[3] = '{2.0, 3.6, 3.7};
 
   function new();
     super.new("perf_warp");
