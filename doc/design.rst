@@ -290,8 +290,9 @@ streams.
 
 The request then waits in the 384-entry latency FIFO
 (``afl_cache_latency_fifo``, RAM-backed) while its fills are in flight.
-With 200 clocks of read latency a line fill takes 250 to 350 clocks from
-allocation to its last word at the rates of ``perf_warp``, so 256 entries,
+With 200 clocks of read latency a line fill takes 250 to 350 clocks on
+average from allocation to its last word at the rates of ``perf_warp``, and
+up to about 430, so 256 entries,
 the first size, left the data stage waiting on fills on about 12 % of the
 clocks of a 4 pixel-per-clock warp.
 ``afl_cache_data`` issues requests in order once all their lines are valid,
