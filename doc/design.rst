@@ -951,7 +951,7 @@ large front end       19         -210         46,586     1,147        97,638  5 
 large tile scheduler  0          23           1,934      0            2,503   none                                                                                 ``make synth``
 large geometry        2          -1967        36,123     4,403        47,340  16 fakeregfile_128x64                                                                ``make synth-large-geom``
 large chroma windows  21         -60          2,132      0            3,013   none                                                                                 ``make synth``
-large surface cache   42         -394         71,423     26,968       36,955  64 fakeram7_128x64, 18 fakeregfile_128x64                                            ``make synth``
+large surface cache   -23        -564         75,965     29,445       39,765  64 fakeram7_128x64, 27 fakeregfile_128x64                                            ``make synth-large-cache``
 large read DMA        10         -38          2,005      0            3,366   none                                                                                 ``make synth``
 large unpack and CUPS 0          -237         75,047     0            62,368  none                                                                                 ``make synth-large-unpack``
 large resampler       12         -282         142,833    16,511       138,860 60 fakeregfile_128x64                                                                ``make synth-large-resampler``
@@ -972,7 +972,7 @@ large front end       19         u_check.slot1_q[603] to u_check.mesh_regions_ba
 large tile scheduler  0          issue_pass_q[0] to u_walk.y_end_q[16]
 large geometry        2          u_warp.u_persp.g_lane[1].u_lane.recip_2[12] to u_warp.u_persp.g_lane[1].u_lane.parts_v_3[55]
 large chroma windows  21         u_in_skid.out_data_q[273] to next_x1_1[11]
-large surface cache   42         u_fill_req.row_offset_3[0] to u_fill_req.req_4[82]
+large surface cache   -23        u_fill_req.column_addr_3[0] to u_fill_req.req_4[82]
 large read DMA        10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
 large unpack and CUPS 0          u_cups.vertical_q[31] to u_cups.g_row[0].u_row.product_1[1185]
 large resampler       12         g_lane[2].g_comp[0].u_block.g_row[4].u_dot.product_q[3][0] to g_lane[2].g_comp[0].u_block.g_row[4].u_dot.g_join.first_q[62]

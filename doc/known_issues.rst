@@ -27,7 +27,7 @@ scale rate, 1:1 down to 2:1, any tap count       4 px/clk     5 taps at 2:1: 1.1
                                                               0.811 at 2:1
 scale rate at 4:1                                >= 2 px/clk  5 taps: 0.300; 10 taps: 0.248                    ``make test`` (perf_scale, perf_tap10)
 TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit testbench, 1.86 at the top      ``make test`` (tb_afl_tnr, tnr_perf)
-600 MHz, unit by unit (synthesis estimate)       >= 0 ps      11 of 13 large units meet; see below             ``make synth-large-<unit>``, ``make synth``
+600 MHz, unit by unit (synthesis estimate)       >= 0 ps      10 of 13 large units meet; see below             ``make synth-large-<unit>``, ``make synth``
 ================================================ ============ ================================================ ==========================================
 
 * Synthesis, after two attempts on each path: input colour misses by 72 ps
@@ -39,8 +39,12 @@ TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit t
   from the last full ``make synth``. The small build taken whole was not run
   on the current RTL (a run was stopped after 22 minutes on a machine at load
   100); its last figure, -120 ps on the cache's way pick, predates the colour
-  stages and the rewritten way pick. The cache's new fill-buffer pick,
-  tag-stage forwarding and 384-entry latency FIFO have not been synthesized.
+  stages and the rewritten way pick. The cache with its new fill-buffer pick,
+  tag-stage forwarding and 384-entry latency FIFO gives -23 ps in
+  ``make synth-large-cache`` (+42 ps before those changes), on the fill
+  request's 40-bit address add, and -564 ps in the netlist figure on the
+  tag stage's forwarding compare into the tag registers; no timing change
+  has been tried on either yet.
 * Downscale rates are set by the footprint path, because the strip-buffer
   path is not built (see below): a downscale quad takes as many 8x5
   footprints, or 16x5 wide pairs, as its tap blocks need, and the source
