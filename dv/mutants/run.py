@@ -64,10 +64,23 @@ def run_row(row):
     if "time-out" in text:
         return row, "TIME-OUT (no kill)"
     logs = [os.path.join(dp, "log.txt") for dp, _, fs in os.walk(os.path.join(work, "build", "test")) if "log.txt" in fs]
-    body = "".join(open(l).read() for l in logs)
+    body = "".join(log_ends(l) for l in logs)
     if re.search(r"syntax error|error: (there is no|unknown|cannot)|%Error-|Error: .*compil", body):
         return row, "NO BUILD"
     return row, "KILLED"
+
+
+def log_ends(path, size=1 << 21):
+    """The first and last 2 MiB of a log: a fault that fires every clock can write gigabytes."""
+    with open(path, "rb") as f:
+        head = f.read(size)
+        f.seek(0, os.SEEK_END)
+        end = f.tell()
+        tail = b""
+        if end > len(head):
+            f.seek(max(len(head), end - size))
+            tail = f.read()
+    return (head + tail).decode(errors="replace")
 
 
 def main():
