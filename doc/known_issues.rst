@@ -131,5 +131,5 @@ Weaknesses found by reasoning or review
 * The mutant table's rows predate most of the new code: four rows were drawn
   on it, and the warp, filter, colour, YUV, TNR and output-format code has no
   share of its own yet beyond those.
-* ``.ci/run`` takes about 45 minutes on an 8-core machine, against an aim of
+* ``.ci/run`` takes about an hour on an 8-core machine, against an aim of
   ten; the whole-top Verilator builds and the long top-level rows set it.

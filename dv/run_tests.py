@@ -131,15 +131,23 @@ def execute(run):
             if rc != 0:
                 status = "FAIL (%s)" % ("time-out" if rc == "timeout" else "exit %s" % rc)
                 break
-    with open(log_path) as f:
-        text = f.read()
+    # Read line by line: a run whose assertion fires every clock can log gigabytes
+    says_pass = False
+    error_line = False
+    perf = []
+    with open(log_path, errors="replace") as f:
+        for line in f:
+            says_pass = says_pass or "PASS" in line
+            error_line = error_line or re.match(r"(ERROR|%Error|Error)", line) is not None
+            found = re.match(r"(?:PERF|RESULT) (\S+) (\S+)", line)
+            if found:
+                perf.append(found.groups())
     if status == "PASS":
         # A run must say PASS and carry no error line, whatever its exit code
-        if not re.search(r"^\s*PASS\b", text, re.M) and "PASS" not in text:
+        if not says_pass:
             status = "FAIL (no PASS line)"
-        elif re.search(r"^(ERROR|%Error|Error)", text, re.M):
+        elif error_line:
             status = "FAIL (error line)"
-    perf = re.findall(r"^(?:PERF|RESULT) (\S+) (\S+)", text, re.M)
     return run, status, time.time() - start, perf, log_path
 
 
