@@ -212,8 +212,7 @@ Checks in detail:
 * Color chain (code COLOR_CHAIN): a slot's L'M'S' to ICtCp, tone map,
   ICtCp to L'M'S' and inverse PQ stages require its PQ stage; OCSC1 requires
   the OETF; the FP16 RGBA output requires ``OutgSrcSel`` OCSC0. LUT modes 2
-  and 3 and transfer selections 3 give RESERVED_ENUM, and the direct transfer
-  selections (``FitpLutTfsel`` or ``BitpLutTfsel`` 2) give FEATURE.
+  and 3 and transfer selections 3 give RESERVED_ENUM.
 * Plane addresses and pitches are multiples of 32 bytes.
 * A mesh slot's ``MeshAddr`` is a multiple of 32 bytes and its
   ``SparseWarpMapSfcPad`` a multiple of 4 (ALIGNMENT); its regions add up to
@@ -949,6 +948,27 @@ output rounds an FP32 value to FP16 with round to nearest even; a magnitude
 of 65520 or more gives an infinity. With every stage bypassed a code
 therefore becomes F(v), and FP16 sources pass unchanged.
 
+The PQ and inverse PQ stages look up the job's curves when their transfer
+selection (``FitpLutTfsel``, ``BitpLutTfsel``) is 0 or 1. The two values
+work alike, as the curve itself holds PQ or HLG. Selection 2 (direct)
+replaces the curve by a scaling:
+
+* PQ, direct: the light address of x with ``FitpLutFpNorm`` gives U as in
+  "Curves" (NaN and negative values without mirroring give 0), and the
+  result is p = floor(U / 256), or 2^24 for a lookup at the end. A value that
+  was mirrored gives -p. ``FitpLutInterp`` has no effect.
+* inverse PQ, direct: the code address of p gives m as in "Curves" (the end
+  is not applied, so m is the magnitude itself). With S the FP16 value of
+  ``BitpLutFpScale``, the result is RNE(m S / 2^24) rounded to FP32,
+  computed exactly, with the sign flipped when mirrored; a zero result is +0.
+  An infinite or NaN S gives S widened to FP32, like a non-finite curve
+  entry. ``BitpLutInterp`` has no effect.
+
+With ``BitpCsc1MatEn`` set, a finite FP16 result of LMS to RGB whose
+magnitude is below T 2^-13, where T is ``BitpCsc1NoiseThreshold`` (U3.3 in
+units of 1/1024), becomes +0 before the handling mode and the warnings.
+T = 0 disables this.
+
 Channels 0, 1 and 2 are R, G and B (L, M, S; Cp, I, Ct, as in the VSSLUT
 surface structure), so the ICtCp matrices produce Cp in row 0, I in row 1
 and Ct in row 2. The configuration check rejects (code COLOR_CHAIN) a slot
@@ -1205,7 +1225,11 @@ finite x of magnitude below T 2^-13, where T is ``OetfNoiseThreshold``
 (code COLOR_CHAIN) OCSC1 without the OETF, and the FP16 RGBA output format
 with ``OutgSrcSel`` other than OCSC0. The value at the formatter is therefore
 a code when ``OutgSrcSel`` is OETF or OCSC1 with the OETF enabled, and FP16
-otherwise.
+otherwise. With ``OutGInputU16`` set, an FP16 value at the formatter of a
+fixed-point output format is taken bit for bit as a U0.16 code (the
+background then being programmed in U0.16), and is a code for the clamp and
+the formatter from there on. The bit has no effect on the FP16 RGBA format,
+on codes, on alpha or on the TNR input.
 
 With ``OutGClampEn`` each color component is clamped to
 [``OutGClamp*Min``, ``OutGClamp*Max``] (R, G, B limits for channels 0, 1, 2)
@@ -1318,6 +1342,14 @@ Per-pixel steps
 Every pixel (x, y) of the image goes through these steps. Fields are the TNR
 section's integers (U1.10 values run from 0 to 2047, 1024 meaning 1.0).
 
+Two precision modes change the codes that enter the steps. With
+``PowerSave8BEn`` set, every C_c and P_c has its low eight bits cleared
+(v & 0xFF00), as the unit then assumes 8-bit data. Otherwise, with
+``LegacyModeEn`` set, they have their low four bits cleared (v & 0xFFF0), and
+steps 7 and 8 also clear the low four bits of s_c and o_c, so the unit
+carries 12-bit values throughout. With both clear the codes are used as
+they are.
+
 1. **SAD.** For each of the nine offsets (i, j) with i, j in {-1, 0, 1},
    d_c = abs((C_c(x+i, y+j) >> 4) - (P_c(x+i, y+j) >> 4)), a 12-bit
    difference.
@@ -1327,12 +1359,22 @@ section's integers (U1.10 values run from 0 to 2047, 1024 meaning 1.0).
 
 2. **Alpha LUT.** With k = m >> 9 and f = m mod 512, and L_n the low 11 bits
    of ``AlphaLutValue[n]``, a0 = L_k + ROUND((L_(k+1) - L_k) f, 9), with the
-   alpha calculation rounding, then a0 = min(a0, 1024).
+   alpha calculation rounding, then a0 = min(a0, 1024). With
+   ``AlphaSmooth`` set, the value used from here on is
+   ROUND(a0(x-1, y) + 2 a0(x, y) + a0(x+1, y), 2) with the alpha calculation
+   rounding, where a0(x-1, y) and a0(x+1, y) come from steps 1 and 2 at those
+   pixels (with the edge replication above at the image's sides).
 
 3. **Clamp and cap.** For the luma channel, b = min(max(a0, ``AlphaMinLuma``),
    ``AlphaMaxLuma``) when ``AlphaClip`` is set, else a0; then b = min(b, 1024).
-   With ``AlphaTempRestrict`` set, e = min(b, PA(x, y) + ``AlphaTempIncCap``),
-   else e = b. The chroma channels do the same with ``AlphaMinChroma`` and
+   With ``AlphaTempRestrict`` set, e = min(b, PA(x, y) + K), else e = b. The
+   cap K is ``AlphaTempIncCap``, plus, with ``AlphaFastRecoverLutEn`` set, the
+   recovery term of the previous alpha: with a = min(PA(x, y), 1024),
+   k = a >> 7, f = a mod 128 and R_n the low 11 bits of
+   ``AlphaRecoverLutValue[n]``, that term is
+   R_k + ROUND((R_(k+1) - R_k) f, 7) with the alpha calculation rounding
+   (R_8 alone when k = 8). ``AlphaFastRecoverLutEn`` has no effect without
+   ``AlphaTempRestrict``. The chroma channels do the same with ``AlphaMinChroma`` and
    ``AlphaMaxChroma``, giving their own e. The luma e is the value written to
    the alpha surface at (x, y).
 
@@ -1349,11 +1391,14 @@ section's integers (U1.10 values run from 0 to 2047, 1024 meaning 1.0).
 
 7. **Spatial blend.** With ``BetaBlend`` set,
    s_c = C_c(x, y) + ROUND(beta (F_c - C_c(x, y)), 10) with the spatial blend
-   rounding; otherwise s_c = C_c(x, y).
+   rounding; otherwise s_c = C_c(x, y). ``LegacyModeEn`` then clears the
+   low four bits (unless ``PowerSave8BEn`` is set).
 
 8. **Temporal blend.** With ``AlphaBlend`` set,
    o_c = s_c + ROUND(alpha (P_c(x, y) - s_c), 10) with the temporal blend
    rounding; otherwise o_c = s_c. The results stay in [0, 65535].
+   ``LegacyModeEn`` then clears the low four bits (unless ``PowerSave8BEn`` is
+   set).
 
 9. **Output.** Each o_c becomes an n-bit code (n = 8, or 10 for A2R10G10B10)
    by rounding q = o_c (2^n - 1) / 65535, computed exactly:
@@ -1484,8 +1529,6 @@ TNR_CONFIG    target equal to the output image, ``SubFrameEn`` clear, no output
 FORMAT        ``TnrOutFormat`` is one of the five formats of the surface table
 RESERVED_ENUM ``TnrSrcSel`` is not a reserved hub code and
               ``TnrBitDepthUpConvMode`` is not 3
-FEATURE       ``AlphaSmooth``, ``AlphaFastRecoverLutEn``, ``LegacyModeEn`` and
-              ``PowerSave8BEn`` are clear
 ALIGNMENT     TNR frame, previous frame, alpha and apron addresses and pitches
               are multiples of 32 bytes; the TNR frame and previous pitches
               hold 4 W bytes, the alpha pitch 2 W and the apron pitch

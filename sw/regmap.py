@@ -214,6 +214,7 @@ TNR = ("tnr", 0x180, 0x180, [
     (0xB0, [("AlphaPitch", 0, 32, "alpha_pitch", "both alpha surfaces")]),
     (0xB8, "ApronAddr", 8, "apron_addr", "apron scratch surface", "u"),
     (0xC0, [("ApronPitch", 0, 32, "apron_pitch", "")]),
+    (0xC8, "AlphaRecoverLutValue", 18, "recover_lut", "U1.10 in 16 bits x 9, fast recovery cap", "arr:9:2"),
     (0x100, "BilateralRangeLumaTable", 64, "range_luma", "U8 x 64", "arr:64:1"),
     (0x140, "BilateralRangeChromaTable", 64, "range_chroma", "U8 x 64", "arr:64:1"),
 ])

@@ -568,6 +568,7 @@ package afl_regmap_pkg;
   localparam int unsigned D_TNR_APRONPITCH = 'h240;
   localparam int unsigned D_TNR_APRONPITCH_LSB = 0;
   localparam int unsigned D_TNR_APRONPITCH_WIDTH = 32;
+  localparam int unsigned D_TNR_ALPHARECOVERLUTVALUE = 'h248;  // 18 bytes
   localparam int unsigned D_TNR_BILATERALRANGELUMATABLE = 'h280;  // 64 bytes
   localparam int unsigned D_TNR_BILATERALRANGECHROMATABLE = 'h2c0;  // 64 bytes
   localparam int unsigned D_FILTER_FILTEROVERRIDE = 'h300;

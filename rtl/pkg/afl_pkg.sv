@@ -468,7 +468,9 @@ package afl_pkg;
   typedef struct packed {
     logic [63:0][7:0]     range_chroma;
     logic [63:0][7:0]     range_luma;
-    logic [479:0]         rsvd_c4;
+    logic [303:0]         rsvd_da;
+    logic [8:0][15:0]     recover_lut;
+    logic [31:0]          rsvd_c4;
     logic [31:0]          apron_pitch;
     afl_addr64_t          apron_addr;
     logic [31:0]          rsvd_b4;
