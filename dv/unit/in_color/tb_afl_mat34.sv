@@ -19,6 +19,8 @@ module tb_afl_mat34;
   logic [2:0][31:0] light_in;
   logic [2:0][31:0] light_out;
   logic [2:0][31:0] half_out;
+  logic [2:0][31:0] wide_in;
+  logic [2:0][31:0] wide_out;
 
   initial begin
     clk = 1'b0;
@@ -69,11 +71,24 @@ module tb_afl_mat34;
       .out_value(half_out)
   );
 
+  afl_mat34_float #(
+      .OUT_FP16  (1'b1),
+      .WIDE_INPUT(1'b1)
+  ) u_wide (
+      .clk      (clk),
+      .en       (en),
+      .enable   (enable),
+      .matrix   (matrix),
+      .in_value (wide_in),
+      .out_value(wide_out)
+  );
+
   typedef struct {
     longint code[3];
     longint p[3];
     bit [31:0] light[3];
     bit [15:0] half[3];
+    bit [15:0] wide[3];
   } result_t;
 
   function automatic int random_coefficient();
@@ -116,6 +131,17 @@ module tb_afl_mat34;
     endcase
   endfunction
 
+  // Wide inputs: multiples of 2^-48 below 2^20, as the inverse PQ scaling gives
+  function automatic bit [31:0] random_wide();
+    bit [31:0] value;
+    if ($urandom_range(0, 3) == 0) begin
+      return random_light();
+    end
+    value = $urandom();
+    value[30:23] = 8'($urandom_range(102, 146));
+    return value;
+  endfunction
+
   result_t expected[$];
   result_t expected_fixed[$];
   int errors;
@@ -136,6 +162,7 @@ module tb_afl_mat34;
         longint codes[3];
         longint values[3];
         bit [31:0] lights[3];
+        bit [31:0] wides[3];
         result_t want;
         bit feed;
         feed   = n < Vectors;
@@ -151,6 +178,8 @@ module tb_afl_mat34;
           code_in[c] = CODE_W'(codes[c]);
           p_in[c] = P_W'(values[c]);
           light_in[c] = lights[c];
+          wides[c] = random_wide();
+          wide_in[c] = wides[c];
         end
         for (int c = 0; c < 3; c++) begin
           want.code[c] = enable ? afl_ref_color::fixed_matrix(coefficients, c, codes) : codes[c];
@@ -160,6 +189,8 @@ module tb_afl_mat34;
               lights[c];
           want.half[c] = enable ? 16'(afl_ref_color::float_matrix(coefficients, c, lights, 1'b1)) :
               afl_ref_color::narrow(lights[c]);
+          want.wide[c] = enable ? 16'(afl_ref_color::float_matrix(coefficients, c, wides, 1'b1)) :
+              afl_ref_color::narrow(wides[c]);
         end
         if (feed) begin
           expected.push_back(want);
@@ -200,16 +231,19 @@ module tb_afl_mat34;
         want = expected.pop_front();
         checked++;
         for (int c = 0; c < 3; c++) begin
-          if (light_out[c] != want.light[c] || half_out[c][15:0] != want.half[c]) begin
+          if (light_out[c] != want.light[c] || half_out[c][15:0] != want.half[c] ||
+              wide_out[c][15:0] != want.wide[c]) begin
             errors++;
             if (errors < 10)
               $error(
-                  "float matrix row %0d: got %h and %h, expected %h and %h",
+                  "float matrix row %0d: got %h, %h and %h, expected %h, %h and %h",
                   c,
                   light_out[c],
                   half_out[c][15:0],
+                  wide_out[c][15:0],
                   want.light[c],
-                  want.half[c]
+                  want.half[c],
+                  want.wide[c]
               );
           end
         end

@@ -6,8 +6,13 @@
 // values in the pipeline). The sum is normalized and rounded to nearest even,
 // to FP32 or to FP16. NaN and infinite inputs are resolved on the side and
 // override the result in the last stage.
+//
+// WIDE_INPUT moves the accumulator to units of 2^-64 and widens it to 101
+// bits, for inputs that are multiples of 2^-48 below 2^20 (the direct inverse
+// PQ scaling).
 module afl_mat34_float #(
-    parameter bit OUT_FP16 = 1'b0
+    parameter bit OUT_FP16   = 1'b0,
+    parameter bit WIDE_INPUT = 1'b0
 ) (
     input  logic                            clk,
     input  logic                            en,
@@ -18,10 +23,11 @@ module afl_mat34_float #(
 );
   import afl_color_pkg::*;
 
-  localparam int unsigned AccW = 94;
+  localparam int unsigned FracBits = WIDE_INPUT ? 64 : 60;  // accumulator unit 2^-FracBits
+  localparam int unsigned AccW = WIDE_INPUT ? 101 : 94;
   localparam int unsigned ProductW = 56;
   localparam int unsigned LeadW = 7;
-  localparam int unsigned ExpAlign = 106;  // accumulator shift is exponent - 106
+  localparam int unsigned ExpAlign = 166 - FracBits;  // accumulator shift is exponent - ExpAlign
   localparam int unsigned Latency = 8;
   localparam logic [30:0] Fp32Overflow = 31'h477F_F000;  // 65520
 
@@ -121,7 +127,7 @@ module afl_mat34_float #(
           end
           term_q[row][col] <= sign_q2[row][col] ? ~placed : placed;
         end
-        term_q[row][3]   <= $signed(AccW'($signed(offset_q2[row]))) <<< 44;
+        term_q[row][3]   <= $signed(AccW'($signed(offset_q2[row]))) <<< (FracBits - 16);
         negatives_q[row] <= 2'(sign_q2[row][0]) + 2'(sign_q2[row][1]) + 2'(sign_q2[row][2]);
       end
     end
@@ -219,24 +225,24 @@ module afl_mat34_float #(
       sticky = 1'b0;
       rounded[row] = '0;
       if (OUT_FP16) begin
-        if (lead_q7[row] >= LeadW'(76)) begin
+        if (lead_q7[row] >= LeadW'(FracBits + 16)) begin
           magnitude = 31'h7C00;
-        end else if (lead_q7[row] >= LeadW'(46)) begin
+        end else if (lead_q7[row] >= LeadW'(FracBits - 14)) begin
           round_bit = normal_q[row][AccW-12];
           sticky = normal_q[row][AccW-13:0] != '0;
-          magnitude = 31'({5'(lead_q7[row] - LeadW'(45)), normal_q[row][AccW-2-:10]});
+          magnitude = 31'({5'(lead_q7[row] - LeadW'(FracBits - 15)), normal_q[row][AccW-2-:10]});
           magnitude = magnitude + 31'(round_bit && (sticky || magnitude[0]));
         end else begin
-          round_bit = magnitude_q7[row][35];
-          sticky = magnitude_q7[row][34:0] != '0;
-          magnitude = 31'(magnitude_q7[row][45:36]);
+          round_bit = magnitude_q7[row][FracBits-25];
+          sticky = magnitude_q7[row][FracBits-26:0] != '0;
+          magnitude = 31'(magnitude_q7[row][FracBits-15-:10]);
           magnitude = magnitude + 31'(round_bit && (sticky || magnitude[0]));
         end
         rounded[row] = {16'd0, negative_q7[row] && !zero_q7[row], magnitude[14:0]};
       end else begin
         round_bit = normal_q[row][AccW-25];
         sticky = normal_q[row][AccW-26:0] != '0;
-        magnitude = {8'(lead_q7[row]) + 8'd67, normal_q[row][AccW-2-:23]};
+        magnitude = {8'(lead_q7[row]) + 8'(127 - FracBits), normal_q[row][AccW-2-:23]};
         magnitude = magnitude + 31'(round_bit && (sticky || magnitude[0]));
         if (magnitude >= Fp32Overflow) begin
           magnitude = FP32_POS_INF[30:0];
