@@ -22,24 +22,12 @@ module afl_out_oetf
     output logic              [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0] out_code
 );
 
-  // T 2^-13 as an FP16 magnitude; T has at most six bits, so it is exact
-  function automatic logic [14:0] threshold_fp16(input logic [5:0] t);
-    logic [14:0] pattern;
-    pattern = '0;
-    for (int p = 0; p < 6; p++) begin
-      if (t[p]) begin
-        pattern = {5'(p + 2), 10'((16'(t) << (10 - p)) & 16'h03FF)};
-      end
-    end
-    return pattern;
-  endfunction
-
   // Stage 1: threshold and widening
   logic [PPC-1:0][2:0][31:0] light_q;
   afl_lut_set_t lut_set_q;
   logic [14:0] threshold;
 
-  assign threshold = threshold_fp16(oetf_cfg.noise_threshold);
+  assign threshold = noise_threshold_fp16(oetf_cfg.noise_threshold);
 
   always_ff @(posedge clk) begin
     if (en) begin

@@ -1,5 +1,6 @@
 // Unit test of the segmented LUT lane and its banked curve copy against the
-// reference model's curve lookups, for every address and result kind
+// reference model's curve lookups, for every address and result kind, and of
+// the PQ and inverse PQ scalings of transfer selection 2 against our own model
 `timescale 1ps / 1ps
 module tb_afl_lut_lane_case
   import afl_color_pkg::*;
@@ -8,6 +9,7 @@ module tb_afl_lut_lane_case
     parameter afl_lut_addr_e   ADDR      = LUT_ADDR_CODE16,
     parameter afl_lut_result_e RESULT    = LUT_RESULT_FP32,
     parameter int unsigned     INTERVALS = 512,
+    parameter bit              SCALING   = 1'b0,
     parameter int unsigned     VECTORS   = 4000
 ) (
     input  logic clk,
@@ -35,7 +37,8 @@ module tb_afl_lut_lane_case
   afl_lut_lane #(
       .ADDR     (ADDR),
       .RESULT   (RESULT),
-      .INTERVALS(INTERVALS)
+      .INTERVALS(INTERVALS),
+      .SCALING  (SCALING)
   ) u_lane (
       .clk      (clk),
       .en       (en),
@@ -110,6 +113,59 @@ module tb_afl_lut_lane_case
     endcase
   endfunction
 
+  // Transfer selection 2 of the PQ stage: p = floor(U / 256), 2^24 at the end
+  function automatic longint pq_scaling(bit [31:0] x, bit [31:0] norm, bit mirror);
+    bit negative;
+    bit [127:0] scaled;
+    longint p;
+    int exponent;
+    if (x[30:23] == 8'hFF && x[22:0] != 0) return 0;
+    negative = x[31];
+    if (negative && !mirror) return 0;
+    if (x[30:23] == 8'hFF) begin
+      p = 64'sd1 <<< 24;
+    end else begin
+      exponent = x[30:23] == 0 ? -149 : int'(x[30:23]) - 150;
+      scaled = 128'({x[30:23] != 0, x[22:0]}) * 128'(norm);
+      scaled = exponent >= 0 ? scaled << exponent : scaled >> (-exponent);
+      p = scaled >= (128'd1 << 32) ? 64'sd1 <<< 24 : longint'(scaled >> 8);
+    end
+    return negative ? -p : p;
+  endfunction
+
+  // Transfer selection 2 of the inverse PQ stage: RNE(m S / 2^24) to FP32
+  function automatic bit [31:0] inverse_pq_scaling(longint value, bit [15:0] scale, bit mirror);
+    bit negate;
+    longint unsigned magnitude;
+    bit [31:0] result;
+    negate = value < 0 && mirror;
+    magnitude = value >= 0 ? value : mirror ? -value : 0;
+    if (scale[14:10] == 5'h1F) begin
+      result = afl_ref_color::widen(scale);
+    end else begin
+      result = afl_ref_color::round32(
+          scale[15],
+          128'(magnitude) * 128'({scale[14:10] != 0, scale[9:0]}),
+          (scale[14:10] == 0 ? 1 : int'(scale[14:10])) - 49
+      );
+    end
+    return {result[31] ^ negate, result[30:0]};
+  endfunction
+
+  function automatic bit [15:0] random_scale();
+    bit [15:0] scale;
+    scale = 16'($urandom());
+    case ($urandom_range(
+        0, 9
+    ))
+      0: scale[14:0] = 15'h7C00;
+      1: scale[14:0] = '0;
+      2: scale[14:10] = '0;
+      default: scale[14:10] = 5'($urandom_range(0, 30));
+    endcase
+    return scale;
+  endfunction
+
   initial begin
     int unsigned base;
     done = 1'b0;
@@ -174,20 +230,26 @@ module tb_afl_lut_lane_case
         set.direct = ADDR != LUT_ADDR_CODE24 && $urandom_range(0, 7) == 0;
         set.direct_round = $urandom_range(0, 1);
         set.last = INTERVALS;
+        set.scaling = SCALING && $urandom_range(0, 3) == 0;
+        set.scale = random_scale();
         if (ADDR == LUT_ADDR_LIGHT) begin
           set.norm = $urandom_range(0, 3) == 0 ? 32'h8000_0000 : $urandom();
           in_value = random_light();
-          expected.push_back(afl_ref_color::light_lookup(
-                             curve,
-                             0,
-                             in_value,
-                             set.norm,
-                             set.interp,
-                             set.mirror,
-                             kind,
-                             set.direct,
-                             set.direct_round
-                             ));
+          if (set.scaling) begin
+            expected.push_back(pq_scaling(in_value, set.norm, set.mirror));
+          end else begin
+            expected.push_back(afl_ref_color::light_lookup(
+                               curve,
+                               0,
+                               in_value,
+                               set.norm,
+                               set.interp,
+                               set.mirror,
+                               kind,
+                               set.direct,
+                               set.direct_round
+                               ));
+          end
         end else begin
           int unsigned width;
           int unsigned valid;
@@ -196,19 +258,27 @@ module tb_afl_lut_lane_case
           valid = $urandom_range(0, 3) == 0 ? $urandom_range(0, INTERVALS + 3) : 0;
           set.last = last_index(11'(valid), 11'(INTERVALS));
           value = random_code(width);
+          if (set.scaling && $urandom_range(0, 1) == 0) begin
+            value = longint'($urandom_range(0, 32'h07FF_FFFF)) -
+                ($urandom_range(0, 1) ? 0 : 64'sd1 <<< 27);
+          end
           in_value = 32'(value);
-          expected.push_back(afl_ref_color::code_lookup(
-                             curve,
-                             0,
-                             value,
-                             width,
-                             valid,
-                             set.interp,
-                             set.mirror,
-                             kind,
-                             set.direct,
-                             set.direct_round
-                             ));
+          if (set.scaling) begin
+            expected.push_back(longint'(inverse_pq_scaling(value, set.scale, set.mirror)));
+          end else begin
+            expected.push_back(afl_ref_color::code_lookup(
+                               curve,
+                               0,
+                               value,
+                               width,
+                               valid,
+                               set.interp,
+                               set.mirror,
+                               kind,
+                               set.direct,
+                               set.direct_round
+                               ));
+          end
         end
         if (!feed) begin
           void'(expected.pop_back());
@@ -266,7 +336,9 @@ module tb_afl_lut_lane;
   tb_afl_lut_lane_case #(
       .ADDR     (LUT_ADDR_LIGHT),
       .RESULT   (LUT_RESULT_P),
-      .INTERVALS(512)
+      .INTERVALS(512),
+      .SCALING  (1'b1),
+      .VECTORS  (8000)
   ) u_pq (
       .clk   (clk),
       .done  (done[1]),
@@ -286,7 +358,9 @@ module tb_afl_lut_lane;
   tb_afl_lut_lane_case #(
       .ADDR     (LUT_ADDR_CODE24),
       .RESULT   (LUT_RESULT_FP32),
-      .INTERVALS(512)
+      .INTERVALS(512),
+      .SCALING  (1'b1),
+      .VECTORS  (8000)
   ) u_inverse_pq (
       .clk   (clk),
       .done  (done[3]),

@@ -41,6 +41,8 @@ package afl_color_pkg;
     logic        direct_round;
     logic [10:0] last;          // last valid index
     logic [31:0] norm;          // U0.32, light addresses only
+    logic        scaling;       // transfer selection 2: scale instead of the curve
+    logic [15:0] scale;         // FP16 factor of the inverse PQ scaling
   } afl_lut_set_t;
 
   localparam int unsigned LUT_LATENCY = 13;
@@ -97,6 +99,18 @@ package afl_color_pkg;
       return value[31] ? FP32_MIN16 : FP32_MAX16;
     end
     return value;
+  endfunction
+
+  // Noise threshold T 2^-13 as an FP16 magnitude, T a 6-bit count of 2^-13
+  function automatic logic [14:0] noise_threshold_fp16(input logic [5:0] t);
+    logic [14:0] pattern;
+    pattern = '0;
+    for (int p = 0; p < 6; p++) begin
+      if (t[p]) begin
+        pattern = {5'(p + 2), 10'((16'(t) << (10 - p)) & 16'h03FF)};
+      end
+    end
+    return pattern;
   endfunction
 
   // FP16 widened to FP32 exactly

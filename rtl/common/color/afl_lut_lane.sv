@@ -9,12 +9,19 @@
 //
 // The header must hold the item's curve at stage 1 for code addresses and at
 // stage 5 for light addresses; light-address curves are fixed for a job.
+//
+// With SCALING the PQ and inverse PQ lanes also take transfer selection 2,
+// which replaces the curve by a scaling. The PQ scaling is the light address
+// itself shifted down, and the inverse PQ scaling is fed through the FP32
+// interpolation datapath as a difference times a fraction, so neither adds a
+// stage.
 module afl_lut_lane
   import afl_color_pkg::*;
 #(
     parameter  afl_lut_addr_e   ADDR      = LUT_ADDR_CODE16,
     parameter  afl_lut_result_e RESULT    = LUT_RESULT_P,
     parameter  int unsigned     INTERVALS = 512,
+    parameter  bit              SCALING   = 1'b0,
     localparam int unsigned     WordAddrW = $clog2(INTERVALS / 8)
 ) (
     input logic clk,
@@ -43,6 +50,8 @@ module afl_lut_lane
     logic             direct;
     logic             direct_round;
     logic             interp;
+    logic             scaling;
+    logic [15:0]      scale;
     logic [10:0]      last;
     logic [3:0]       segment;
     logic [FracW-1:0] position;
@@ -89,6 +98,7 @@ module afl_lut_lane
         setting_q1.direct <= set.direct;
         setting_q1.direct_round <= set.direct_round;
         setting_q1.interp <= set.interp;
+        setting_q1.scaling <= SCALING && set.scaling;
         setting_q1.last <= set.last;
       end
     end
@@ -162,6 +172,8 @@ module afl_lut_lane
         address_q1.direct <= set.direct;
         address_q1.direct_round <= set.direct_round;
         address_q1.interp <= set.interp;
+        address_q1.scaling <= SCALING && set.scaling;
+        address_q1.scale <= set.scale;
         address_q1.last <= set.last;
         address_q1.segment <= magnitude[ValueW-1-:4];
         address_q1.position <= magnitude[FracW-1:0];
@@ -347,6 +359,38 @@ module afl_lut_lane
       return entry[15] ? -$signed(magnitude) : $signed(magnitude);
     endfunction
 
+    // Inverse PQ scaling: m S / 2^24 is m times the significand of S, placed
+    // by an exponent bias of E + 78 instead of the curve's 2^-44
+    localparam logic [7:0] CurveBias = 8'(127 - 24 - FracW);
+
+    logic scaling_q8;
+    logic [15:0] scale_q8;
+    logic signed [ExactW-1:0] multiple_q8;
+    logic [7:0] bias_q9;
+
+    if (SCALING) begin : g_scaling
+      logic [1:0] scaling_q;
+      logic [1:0][15:0] scale_q;
+      logic [1:0][27:0] magnitude_q;
+
+      always_ff @(posedge clk) begin
+        if (en) begin
+          logic signed [ExactW-1:0] multiple;
+          multiple = $signed(ExactW'(magnitude_q[1]));
+          scaling_q <= {scaling_q[0], address_q5.scaling};
+          scale_q <= {scale_q[0], address_q5.scale};
+          magnitude_q <= {magnitude_q[0], address_q5.raw[27:0]};
+          scaling_q8 <= scaling_q[1];
+          scale_q8 <= scale_q[1];
+          multiple_q8 <= scale_q[1][15] ? -multiple : multiple;
+        end
+      end
+    end else begin : g_no_scaling
+      assign scaling_q8  = 1'b0;
+      assign scale_q8    = '0;
+      assign multiple_q8 = '0;
+    end
+
     always_ff @(posedge clk) begin
       if (en) begin
         exact0_q <= exact(entry0_q);
@@ -354,6 +398,15 @@ module afl_lut_lane
         special_q9 <= entry0_q[14:10] == '1 || entry1_q[14:10] == '1;
         entry0_q9 <= entry0_q;
         fraction_q9 <= fraction_q8;
+        bias_q9 <= CurveBias;
+        if (scaling_q8) begin
+          exact0_q <= '0;
+          delta_q <= multiple_q8;
+          special_q9 <= scale_q8[14:10] == '1;
+          entry0_q9 <= scale_q8;
+          fraction_q9 <= FracW'({scale_q8[14:10] != '0, scale_q8[9:0]});
+          bias_q9 <= (scale_q8[14:10] == '0 ? 8'd1 : 8'(scale_q8[14:10])) + 8'd78;
+        end
         negate_q9 <= negate_q8;
       end
     end
@@ -365,12 +418,14 @@ module afl_lut_lane
     logic special_q10;
     logic [ENTRY_W-1:0] entry0_q10;
     logic negate_q10;
+    logic [7:0] bias_q10;
 
     always_ff @(posedge clk) begin
       if (en) begin
         low_q <= $signed({1'b0, delta_q[20:0]}) * $signed({1'b0, fraction_q9});
         high_q <= $signed(delta_q[ExactW-1:21]) * $signed({1'b0, fraction_q9});
         start_q <= SumW'(exact0_q) <<< FracW;
+        bias_q10 <= bias_q9;
         special_q10 <= special_q9;
         entry0_q10 <= entry0_q9;
         negate_q10 <= negate_q9;
@@ -382,10 +437,12 @@ module afl_lut_lane
     logic special_q11;
     logic [ENTRY_W-1:0] entry0_q11;
     logic negate_q11;
+    logic [7:0] bias_q11;
 
     always_ff @(posedge clk) begin
       if (en) begin
         sum_q <= start_q + (SumW'(high_q) <<< 21) + SumW'(low_q);
+        bias_q11 <= bias_q10;
         special_q11 <= special_q10;
         entry0_q11 <= entry0_q10;
         negate_q11 <= negate_q10;
@@ -399,6 +456,7 @@ module afl_lut_lane
     logic special_q12;
     logic [ENTRY_W-1:0] entry0_q12;
     logic negate_q12;
+    logic [7:0] bias_q12;
 
     always_ff @(posedge clk) begin
       if (en) begin
@@ -414,6 +472,7 @@ module afl_lut_lane
         magnitude_q <= magnitude;
         lead_q <= lead;
         sign_q <= sum_q[SumW-1];
+        bias_q12 <= bias_q11;
         special_q12 <= special_q11;
         entry0_q12 <= entry0_q11;
         negate_q12 <= negate_q11;
@@ -431,7 +490,7 @@ module afl_lut_lane
         normal = magnitude_q << (LeadW'(SumW - 1) - lead_q);
         round_bit = normal[SumW-25];
         sticky = normal[SumW-26:0] != '0;
-        magnitude = {8'(lead_q) + 8'd127 - 8'(24 + FracW), normal[SumW-2-:23]};
+        magnitude = {8'(lead_q) + bias_q12, normal[SumW-2-:23]};
         magnitude = magnitude + 31'(round_bit && (sticky || magnitude[0]));
         result = magnitude_q == '0 ? '0 : {sign_q, magnitude};
         if (special_q12) begin
@@ -492,12 +551,39 @@ module afl_lut_lane
       end
     end
 
+    // PQ scaling: p = floor(U / 256), or 2^24 at the end, beside the lookup
+    logic scaling_q11;
+    logic signed [31:0] direct_q11;
+
+    if (SCALING && ADDR == LUT_ADDR_LIGHT) begin : g_scaling
+      localparam int unsigned Stages = 6;
+      logic [Stages-1:0] scaling_q;
+      logic [Stages-1:0][24:0] direct_q;
+
+      always_ff @(posedge clk) begin
+        if (en) begin
+          scaling_q <= {scaling_q[Stages-2:0], address_q5.scaling};
+          direct_q <= {
+            direct_q[Stages-2:0], address_q5.at_end ? 25'h100_0000 : {1'b0, address_q5.raw[31:8]}
+          };
+        end
+      end
+
+      assign scaling_q11 = scaling_q[Stages-1];
+      assign direct_q11  = 32'(direct_q[Stages-1]);
+    end else begin : g_no_scaling
+      assign scaling_q11 = 1'b0;
+      assign direct_q11  = '0;
+    end
+
     // Stages 12 and 13: mirror
     logic signed [31:0] value_q12;
 
     always_ff @(posedge clk) begin
       if (en) begin
-        value_q12 <= negate_q11 ? -value_q : value_q;
+        logic signed [31:0] value;
+        value = scaling_q11 ? direct_q11 : value_q;
+        value_q12 <= negate_q11 ? -value : value;
         out_value <= value_q12;
       end
     end
