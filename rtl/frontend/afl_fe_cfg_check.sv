@@ -321,9 +321,7 @@ module afl_fe_cfg_check
     dst_order2_q <= rect_out_of_order(slot1_q.dst_rect);
     shape2_q <= slot1_q.fmt.line_shape > LINE_256X1;
     feature2_q <= 32'(stage_slot_q[0]) >= NUM_SLOTS ||
-        (!HAS_MESH && slot1_q.ctrl.geo_mode == GEO_MESH) ||
-        (slot1_q.ctrl.fitp_lut_en && slot1_q.fitp.tfsel == 2'd2) ||
-        (slot1_q.ctrl.bitp_lut_en && slot1_q.bitp.tfsel == 2'd2);
+        (!HAS_MESH && slot1_q.ctrl.geo_mode == GEO_MESH);
     step2_q <= slot1_q.ctrl.geo_mode == GEO_SCALE &&
         (slot1_q.step_x == '0 || slot1_q.step_x > STEP_MAX ||
          slot1_q.step_y == '0 || slot1_q.step_y > STEP_MAX);

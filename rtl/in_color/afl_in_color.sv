@@ -314,10 +314,13 @@ module afl_in_color (
     fitp_set.interp = seg_cfg[SEG_PQ].fitp.interp;
     fitp_set.last = 11'd512;
     fitp_set.norm = seg_cfg[SEG_PQ].fitp_fp_norm;
+    fitp_set.scaling = seg_cfg[SEG_PQ].fitp.tfsel == 2'd2;
     bitp_set = '0;
     bitp_set.mirror = seg_cfg[SEG_LINEAR].bitp.mirror;
     bitp_set.interp = seg_cfg[SEG_LINEAR].bitp.interp;
     bitp_set.last = 11'd512;
+    bitp_set.scaling = seg_cfg[SEG_LINEAR].bitp.tfsel == 2'd2;
+    bitp_set.scale = seg_cfg[SEG_LINEAR].bitp.fp_scale;
   end
 
   // Slot settings of the items leaving the arithmetic
@@ -331,8 +334,21 @@ module afl_in_color (
   assign seg_cfg_domain_eotf = cfg.cfg.slot[pre_side[SEG_DOMAIN].quad.slot].ctrl.eotf_en;
   assign pre_rgb_en = cfg.cfg.slot[pre_side[SEG_RGB].quad.slot].ctrl.bitp_csc1_en;
 
+  // LMS to RGB noise thresholds of every slot, as FP16 magnitudes
+  logic [NUM_SLOTS-1:0][14:0] rgb_threshold_q;
+  logic [14:0] pre_rgb_threshold;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      rgb_threshold_q[s] <= noise_threshold_fp16(cfg.cfg.slot[s].bitp.noise_threshold);
+    end
+  end
+
+  assign pre_rgb_threshold = rgb_threshold_q[pre_side[SEG_RGB].quad.slot];
+
   logic [PPC-1:0][2:0][31:0] lms_raw;
   logic [PPC-1:0][2:0][31:0] rgb_raw;
+  logic [PPC-1:0][2:0][15:0] rgb_quiet;
 
   for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
     logic [2:0][CODE_W-1:0] yuv_in;
@@ -380,7 +396,8 @@ module afl_in_color (
       afl_lut_lane #(
           .ADDR     (LUT_ADDR_LIGHT),
           .RESULT   (LUT_RESULT_P),
-          .INTERVALS(512)
+          .INTERVALS(512),
+          .SCALING  (1'b1)
       ) u_pq (
           .clk      (clk),
           .en       (advance),
@@ -397,7 +414,8 @@ module afl_in_color (
       afl_lut_lane #(
           .ADDR     (LUT_ADDR_CODE24),
           .RESULT   (LUT_RESULT_FP32),
-          .INTERVALS(512)
+          .INTERVALS(512),
+          .SCALING  (1'b1)
       ) u_inverse_pq (
           .clk      (clk),
           .en       (advance),
@@ -516,7 +534,8 @@ module afl_in_color (
 
     // LMS to RGB, and FP16 rounding of everything else
     afl_mat34_float #(
-        .OUT_FP16(1'b1)
+        .OUT_FP16  (1'b1),
+        .WIDE_INPUT(1'b1)
     ) u_rgb (
         .clk      (clk),
         .en       (advance),
@@ -527,8 +546,10 @@ module afl_in_color (
     );
 
     for (genvar c = 0; c < 3; c++) begin : g_rgb_handle
+      assign rgb_quiet[lane][c] = rgb_raw[lane][c][14:0] < pre_rgb_threshold ? '0 :
+          rgb_raw[lane][c][15:0];
       assign computed[SEG_RGB][lane][c] = pre_rgb_en ? {16'd0, fp16_handle(
-          rgb_raw[lane][c][15:0], pre_mode[SEG_RGB]
+          rgb_quiet[lane][c], pre_mode[SEG_RGB]
       )} : {16'd0, rgb_raw[lane][c][15:0]};
     end
     assign computed[SEG_RGB][lane][3] = '0;
@@ -583,7 +604,7 @@ module afl_in_color (
         logic lms_inf;
         logic rgb_inf;
         lms_value = lms_raw[lane][c];
-        rgb_value = rgb_raw[lane][c][15:0];
+        rgb_value = rgb_quiet[lane][c];
         lms_inf   = afl_fp16_pkg::fp32_is_inf(lms_value[30:0]);
         rgb_inf   = afl_fp16_pkg::fp16_is_inf(rgb_value[14:0]);
         if (pre_valid[SEG_LMS] && pre_enable[SEG_LMS] && lms_side.quad.lanes[lane] &&

@@ -1,10 +1,14 @@
-// Unit test of afl_in_color with every stage bypassed
+// Unit test of afl_in_color, first with every stage bypassed, then with the
+// matrices and the direct PQ and inverse PQ scalings drawn per slot
 module tb_afl_in_color;
   import afl_pkg::*;
   import afl_fp16_model_pkg::*;
+  import afl_model_pkg::*;
 
   localparam int unsigned Quads = 20000;
-  localparam int unsigned TimeoutCycles = 200_000;
+  localparam int unsigned ChainQuads = 8000;
+  localparam int unsigned ChainRounds = 16;
+  localparam int unsigned TimeoutCycles = 400_000;
 
   logic clk;
   logic rst_n;
@@ -39,6 +43,7 @@ module tb_afl_in_color;
   int errors;
   int checked;
   int ready_percent;
+  bit chain_phase;
 
   function automatic afl_quad_pix_t predict(input afl_quad_pix_t item);
     afl_quad_pix_t result;
@@ -51,6 +56,215 @@ module tb_afl_in_color;
       end
     end
     return result;
+  endfunction
+
+  // Chain model: domain change, RGB to LMS, direct PQ, the two P matrices,
+  // direct inverse PQ and LMS to RGB with its noise threshold
+  function automatic longint pq_scaling(bit [31:0] x, bit [31:0] norm, bit mirror);
+    bit negative;
+    bit [127:0] scaled;
+    longint p;
+    int exponent;
+    if (x[30:23] == 8'hFF && x[22:0] != 0) return 0;
+    negative = x[31];
+    if (negative && !mirror) return 0;
+    if (x[30:23] == 8'hFF) begin
+      p = 64'sd1 <<< 24;
+    end else begin
+      exponent = x[30:23] == 0 ? -149 : int'(x[30:23]) - 150;
+      scaled = 128'({x[30:23] != 0, x[22:0]}) * 128'(norm);
+      scaled = exponent >= 0 ? scaled << exponent : scaled >> (-exponent);
+      p = scaled >= (128'd1 << 32) ? 64'sd1 <<< 24 : longint'(scaled >> 8);
+    end
+    return negative ? -p : p;
+  endfunction
+
+  function automatic bit [31:0] inverse_pq_scaling(longint value, bit [15:0] scale, bit mirror);
+    bit negate;
+    longint unsigned magnitude;
+    bit [31:0] result;
+    negate = value < 0 && mirror;
+    magnitude = value >= 0 ? value : mirror ? -value : 0;
+    if (scale[14:10] == 5'h1F) begin
+      result = afl_ref_color::widen(scale);
+    end else begin
+      result = afl_ref_color::round32(
+          scale[15],
+          128'(magnitude) * 128'({scale[14:10] != 0, scale[9:0]}),
+          (scale[14:10] == 0 ? 1 : int'(scale[14:10])) - 49
+      );
+    end
+    return {result[31] ^ negate, result[30:0]};
+  endfunction
+
+  // FP32 to FP16 keeping a NaN's payload, so FP16 NaN sources pass unchanged
+  function automatic bit [15:0] narrow(bit [31:0] value);
+    if (value[30:23] == 8'hFF && value[22:0] != 0) begin
+      return {value[31], 5'h1F, value[22:13] == 0 ? 10'h200 : value[22:13]};
+    end
+    return afl_ref_color::narrow(value);
+  endfunction
+
+  function automatic afl_quad_pix_t predict_chain(input afl_src_quad_t item);
+    afl_quad_pix_t result;
+    afl_slot_cfg_t slot;
+    int matrix[12];
+    slot = cfg.cfg.slot[item.quad.slot];
+    result.quad = item.quad;
+    for (int i = 0; i < PPC; i++) begin
+      bit [31:0] light[3];
+      longint p[3];
+      longint mixed[3];
+      bit fp16_source;
+      fp16_source = slot.fmt.pixel_format == FMT_FP16_RGBA;
+      for (int c = 0; c < 4; c++) begin
+        bit [15:0] half;
+        half = fp16_source ? item.pixel[i][c][15:0] :
+            afl_ref_color::from_code(int'($signed(item.pixel[i][c])));
+        if (c == 3) result.pixel[i][3] = half;
+        else light[c] = afl_ref_color::widen(half);
+      end
+      if (slot.ctrl.fitp_csc0_en) begin
+        bit [31:0] lms[3];
+        foreach (matrix[k]) matrix[k] = int'(slot.fitp_csc0[k]);
+        for (int c = 0; c < 3; c++) begin
+          lms[c] = afl_ref_color::special32(afl_ref_color::float_matrix(matrix, c, light, 1'b0),
+                                            slot.ctrl.fp16_mode);
+        end
+        light = lms;
+      end
+      if (slot.ctrl.fitp_lut_en) begin
+        for (int c = 0; c < 3; c++)
+        p[c] = pq_scaling(light[c], slot.fitp_fp_norm, slot.fitp.mirror);
+        if (slot.ctrl.fitp_csc1_en) begin
+          foreach (matrix[k]) matrix[k] = int'(slot.fitp_csc1[k]);
+          for (int c = 0; c < 3; c++)
+          mixed[c] = afl_ref_color::fixed_matrix(matrix, c, p, afl_color_pkg::P_W);
+          p = mixed;
+        end
+        if (slot.ctrl.bitp_csc0_en) begin
+          foreach (matrix[k]) matrix[k] = int'(slot.bitp_csc0[k]);
+          for (int c = 0; c < 3; c++)
+          mixed[c] = afl_ref_color::fixed_matrix(matrix, c, p, afl_color_pkg::P_W);
+          p = mixed;
+        end
+        for (int c = 0; c < 3; c++) begin
+          light[c] = inverse_pq_scaling(p[c], slot.bitp.fp_scale, slot.bitp.mirror);
+        end
+      end
+      for (int c = 0; c < 3; c++) begin
+        bit [15:0] rgb;
+        if (slot.ctrl.bitp_csc1_en) begin
+          foreach (matrix[k]) matrix[k] = int'(slot.bitp_csc1[k]);
+          rgb = 16'(afl_ref_color::float_matrix(matrix, c, light, 1'b1));
+          // noise threshold, compared in units of 2^-24
+          if (rgb[14:10] != 5'h1F && (rgb[14:10] == 0 ? longint'(rgb[9:0]) :
+              longint'({1'b1, rgb[9:0]}) << (rgb[14:10] - 1)) < longint'(slot.bitp.noise_threshold) * 2048) begin
+            rgb = '0;
+          end
+          rgb = afl_fp16::special(rgb, slot.ctrl.fp16_mode);
+        end else begin
+          rgb = narrow(light[c]);
+        end
+        result.pixel[i][c] = rgb;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic int random_coefficient();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return 0;
+      1: return 65536;
+      2: return int'($urandom()) >>> $urandom_range(0, 8);
+      3: return int'($urandom()) >>> $urandom_range(20, 28);
+      default: return int'($urandom()) >>> $urandom_range(12, 16);
+    endcase
+  endfunction
+
+  function automatic bit [15:0] random_scale();
+    bit [15:0] scale;
+    scale = 16'($urandom());
+    case ($urandom_range(
+        0, 11
+    ))
+      0: scale[14:0] = 15'h7C00;
+      1: scale[14:0] = '0;
+      2: scale[14:10] = '0;
+      3: scale[14:10] = 5'h1F;
+      4: scale[14:10] = 5'($urandom_range(26, 30));
+      default: scale[14:10] = 5'($urandom_range(5, 28));
+    endcase
+    return scale;
+  endfunction
+
+  // Slot settings of the chain phase, kept to the configuration check's
+  // color-chain rule and without curves
+  task automatic draw_chain(int s);
+    afl_slot_cfg_t slot;
+    slot = cfg.cfg.slot[s];
+    slot.fmt.pixel_format = $urandom_range(0, 2) == 0 ? FMT_FP16_RGBA : FMT_A8R8G8B8;
+    slot.ctrl.fp16_mode = afl_fp16_mode_e'($urandom_range(0, 2));
+    slot.ctrl.fitp_csc0_en = $urandom_range(0, 3) != 0;
+    slot.ctrl.fitp_lut_en = $urandom_range(0, 5) != 0;
+    slot.ctrl.bitp_lut_en = slot.ctrl.fitp_lut_en;
+    slot.ctrl.fitp_csc1_en = slot.ctrl.fitp_lut_en && $urandom_range(0, 1);
+    slot.ctrl.bitp_csc0_en = slot.ctrl.fitp_lut_en && $urandom_range(0, 1);
+    slot.ctrl.bitp_csc1_en = $urandom_range(0, 5) != 0;
+    slot.fitp.tfsel = 2'd2;
+    slot.fitp.mirror = $urandom_range(0, 1);
+    slot.fitp.interp = $urandom_range(0, 1);
+    slot.bitp.tfsel = 2'd2;
+    slot.bitp.mirror = $urandom_range(0, 1);
+    slot.bitp.interp = $urandom_range(0, 1);
+    slot.bitp.fp_scale = random_scale();
+    slot.bitp.noise_threshold = $urandom_range(0, 3) == 0 ? 6'd0 : 6'($urandom());
+    slot.fitp_fp_norm = $urandom_range(0, 2) == 0 ? 32'h0100_0000 << $urandom_range(0, 7) :
+        $urandom();
+    for (int k = 0; k < 12; k++) begin
+      slot.fitp_csc0[k] = random_coefficient();
+      slot.fitp_csc1[k] = random_coefficient();
+      slot.bitp_csc0[k] = random_coefficient();
+      slot.bitp_csc1[k] = random_coefficient();
+    end
+    // Now and then P values past 1.0 and a large scale, so LMS to RGB sees
+    // inputs beyond 2^16 through small coefficients
+    if ($urandom_range(0, 3) == 0) begin
+      slot.bitp.fp_scale[14:10] = 5'($urandom_range(27, 30));
+      for (int k = 0; k < 12; k++) begin
+        slot.fitp_csc1[k] = k % 5 == 0 ? 32'($urandom_range(65536, 8 * 65536)) : '0;
+        slot.bitp_csc1[k] = int'($urandom()) >>> $urandom_range(22, 28);
+      end
+    end
+    cfg.cfg.slot[s] = slot;
+  endtask
+
+  // Source words of the chain phase: signed codes over the clamp range, or
+  // FP16 patterns with special values
+  function automatic afl_comp_t random_word(bit fp16_source);
+    bit [15:0] half;
+    if (fp16_source) begin
+      half = 16'($urandom());
+      case ($urandom_range(
+          0, 15
+      ))
+        0: half[14:10] = 5'h1F;
+        1: half[14:0] = '0;
+        2: half[14:10] = 5'($urandom_range(0, 4));
+        default: half[14:10] = 5'($urandom_range(5, 17));
+      endcase
+      return afl_comp_t'(half);
+    end
+    case ($urandom_range(
+        0, 7
+    ))
+      0: return afl_comp_t'(-$urandom_range(0, 98303));
+      1: return afl_comp_t'($urandom_range(0, 300));
+      2: return afl_comp_t'($urandom_range(65535, 163837));
+      default: return afl_comp_t'($urandom_range(0, 65535));
+    endcase
   endfunction
 
   always @(negedge clk) begin
@@ -74,7 +288,7 @@ module tb_afl_in_color;
         end
       end
     end
-    if (rst_n && (status.warn_fitp_csc0 != '0 || status.warn_bitp_csc1 != '0)) begin
+    if (rst_n && !chain_phase && (status.warn_fitp_csc0 != '0 || status.warn_bitp_csc1 != '0)) begin
       errors++;
       $error("in_color: warning raised by a bypassed stage");
     end
@@ -84,6 +298,7 @@ module tb_afl_in_color;
     errors = 0;
     checked = 0;
     ready_percent = 100;
+    chain_phase = 1'b0;
     quad_in.valid = 1'b0;
     quad_in.data = '0;
     tbl.valid = 1'b0;
@@ -150,6 +365,42 @@ module tb_afl_in_color;
     @(negedge clk);
     quad_in.valid = 1'b0;
     while (expected.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+
+    // Chain phase in rounds, settings drawn anew while the pipeline is empty
+    chain_phase = 1'b1;
+    for (int round = 0; round < ChainRounds; round++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        draw_chain(s);
+      end
+      repeat (2) @(posedge clk);
+      for (int n = 0; n < ChainQuads / ChainRounds; n++) begin
+        afl_src_quad_t wide;
+        for (int w = 0; w < $bits(afl_src_quad_t); w += 32) begin
+          wide[w+:32] = $urandom();
+        end
+        wide.quad.slot = SLOT_W'($urandom_range(0, NUM_SLOTS - 1));
+        for (int i = 0; i < PPC; i++) begin
+          for (int c = 0; c < 4; c++) begin
+            wide.pixel[i][c] =
+                random_word(cfg.cfg.slot[wide.quad.slot].fmt.pixel_format == FMT_FP16_RGBA);
+          end
+        end
+        @(negedge clk);
+        quad_in.valid = $urandom_range(0, 9) != 0;
+        quad_in.data  = wide;
+        while (!quad_in.valid) begin
+          @(negedge clk);
+          quad_in.valid = $urandom_range(0, 9) != 0;
+        end
+        expected.push_back(predict_chain(wide));
+        @(posedge clk);
+        while (!quad_in.ready) @(posedge clk);
+      end
+      @(negedge clk);
+      quad_in.valid = 1'b0;
+      while (expected.size() != 0) @(posedge clk);
+    end
 
     if (errors != 0) begin
       $fatal(1, "tb_afl_in_color: %0d errors", errors);
