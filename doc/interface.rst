@@ -959,8 +959,9 @@ replaces the curve by a scaling:
   was mirrored gives -p. ``FitpLutInterp`` has no effect.
 * inverse PQ, direct: the code address of p gives m as in "Curves" (the end
   is not applied, so m is the magnitude itself). With S the FP16 value of
-  ``BitpLutFpScale``, the result is RNE(m S / 2^24) rounded to FP32,
-  computed exactly, with the sign flipped when mirrored; a zero result is +0.
+  ``BitpLutFpScale``, the result is y = RNE(m S / 2^24) rounded to FP32,
+  computed exactly, with a zero result as +0, and y with its sign bit flipped
+  when mirrored, as for a curve.
   An infinite or NaN S gives S widened to FP32, like a non-finite curve
   entry. ``BitpLutInterp`` has no effect.
 
@@ -1287,7 +1288,8 @@ TNR works on the whole output image, W = ``OutImgWidth`` + 1 by
 H = ``OutImgHeight`` + 1, which is why it requires the target to equal the
 image. Its input at pixel (x, y) is the R, G and B value of the stage named by
 ``TnrSrcSel``. With ``OetfEn`` set and ``TnrSrcSel`` OETF or OCSC1, that value
-is already a 16-bit code and TNR takes it as it is. Otherwise the stage
+is already a code, and TNR clamps it to [0, 65535] (OCSC1 and a mirrored
+OETF can give negative codes or codes above 65535). Otherwise the stage
 carries FP16, and TNR turns each value v into a 16-bit code: NaN and
 negative values give 0, values of 1.0 and above give 65535, and otherwise
 the code is v x 65535 rounded to nearest, ties to even (0.5 gives 32768).
@@ -1362,8 +1364,9 @@ they are.
    alpha calculation rounding, then a0 = min(a0, 1024). With
    ``AlphaSmooth`` set, the value used from here on is
    ROUND(a0(x-1, y) + 2 a0(x, y) + a0(x+1, y), 2) with the alpha calculation
-   rounding, where a0(x-1, y) and a0(x+1, y) come from steps 1 and 2 at those
-   pixels (with the edge replication above at the image's sides).
+   rounding, where a0(x-1, y) and a0(x+1, y) come from steps 1 and 2 run at
+   those pixels. At the image's sides that pixel lies outside, and its steps
+   read the edge-replicated C and P (so a0(-1, y) is not simply a0(0, y)).
 
 3. **Clamp and cap.** For the luma channel, b = min(max(a0, ``AlphaMinLuma``),
    ``AlphaMaxLuma``) when ``AlphaClip`` is set, else a0; then b = min(b, 1024).
@@ -1465,7 +1468,8 @@ extends its rows to H. Each pixel of the image is produced exactly once.
 
 The two columns on the left come from the four columns of the previous tile
 kept on chip. The rows above come from the apron scratch surface, which holds
-two bands of four rows of the composed input, eight bytes per pixel. Every
+two bands of four rows of the composed input (before the precision masks of
+"Per-pixel steps"), eight bytes per pixel. Every
 tile that has a tile below it (ty + 32 < H) writes its input rows ty + 28 to
 ty + 31 into band q mod 2, where q = ty / 32 is its tile row, and the tile
 below reads them back from there. Row r (0 to 3) of band b holds pixel x at
