@@ -219,12 +219,14 @@ module afl_out_color
   assign out_rgb = hub_select(out_cfg.hub.outg_src, ocsc0_rgb_aligned, oetf_rgb_aligned, ocsc1_rgb);
   assign tap_rgb = hub_select(out_cfg.hub.tnr_src, ocsc0_rgb_aligned, oetf_rgb_aligned, ocsc1_rgb);
 
-  // Codes reach the formatter from the OETF on; OCSC0 gives FP16
+  // Codes reach the formatter from the OETF on; OCSC0 gives FP16, which
+  // OutGInputU16 takes as a code for the fixed-point formats
   logic hub_fixed;
   logic hub_fixed_q;
   afl_out_rgb_t clamped_rgb;
 
-  assign hub_fixed = out_cfg.ctrl.oetf_en && out_cfg.hub.outg_src != OUTHUB_OCSC0;
+  assign hub_fixed = (out_cfg.ctrl.oetf_en && out_cfg.hub.outg_src != OUTHUB_OCSC0) ||
+      (out_cfg.ctrl.input_u16 && !wide);
 
   afl_out_clamp u_clamp (
       .clk      (clk),

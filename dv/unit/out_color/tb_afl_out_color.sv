@@ -118,6 +118,43 @@ module tb_afl_out_color;
     return int'(whole);
   endfunction
 
+  // q = c (2^n - 1) / 65535 of a U0.16 code, never a tie
+  function automatic int unsigned quantize_code(input logic [15:0] code, input int unsigned n,
+                                                input int unsigned round_mode,
+                                                input int unsigned r = 0);
+    longint unsigned product;
+    longint unsigned whole;
+    longint unsigned rest;
+    product = longint'(code) * ((longint'(1) << n) - 1);
+    whole = product / 65535;
+    rest = product % 65535;
+    case (round_mode)
+      1, 2: if (2 * rest > 65535) whole++;
+      3: if (rest * 65536 + longint'(r) * 65535 >= longint'(65535) * 65536) whole++;
+      default: ;
+    endcase
+    return int'(whole);
+  endfunction
+
+  // A color component at the formatter of a fixed-point format. With
+  // OutGInputU16 the FP16 bits are a code, clamped against the code limits.
+  function automatic int unsigned color_code(input afl_out_cfg_t c, input int unsigned channel,
+                                             input logic [15:0] value, input int unsigned n,
+                                             input int unsigned r);
+    logic [15:0] low;
+    logic [15:0] high;
+    if (!c.ctrl.input_u16) begin
+      return quantize(value, n, c.ctrl.round_mode, r);
+    end
+    low  = channel == 0 ? c.clamp.r_min : channel == 1 ? c.clamp.g_min : c.clamp.b_min;
+    high = channel == 0 ? c.clamp.r_max : channel == 1 ? c.clamp.g_max : c.clamp.b_max;
+    if (c.ctrl.clamp_en) begin
+      value = value > high ? high : value;
+      value = value < low ? low : value;
+    end
+    return quantize_code(value, n, c.ctrl.round_mode, r);
+  endfunction
+
   function automatic logic [15:0] fp16_handle(input logic [15:0] value, input int unsigned mode);
     logic is_nan;
     logic is_inf;
@@ -219,9 +256,9 @@ module tb_afl_out_color;
     if (c.ctrl.flip_x) ox = memory_last_x(c) - ox;
     if (c.ctrl.flip_y) oy = memory_last_y(c) - oy;
     key = longint'(oy) * 65536 + longint'(ox);
-    yuv_code[key][0] = quantize(p.color[1], n, rm, noise(c.random_seed, ox, oy, 1));
-    yuv_code[key][1] = quantize(p.color[2], n, rm, noise(c.random_seed, ox, oy, 2));
-    yuv_code[key][2] = quantize(p.color[0], n, rm, noise(c.random_seed, ox, oy, 0));
+    yuv_code[key][0] = color_code(c, 1, p.color[1], n, noise(c.random_seed, ox, oy, 1));
+    yuv_code[key][1] = color_code(c, 2, p.color[2], n, noise(c.random_seed, ox, oy, 2));
+    yuv_code[key][2] = color_code(c, 0, p.color[0], n, noise(c.random_seed, ox, oy, 0));
     expect_sample(c, 0, ox, oy, n > 8 ? 2 : 1, 32'(sample_word(f, yuv_code[key][0])));
   endtask
 
@@ -325,9 +362,9 @@ module tb_afl_out_color;
     keep = '1;
     bytes = '0;
     if (c.fmt.pixel_format == FMT_A2R10G10B10) begin
-      r = quantize(p.color[0], 10, rm, noise(c.random_seed, ox, oy, 0));
-      g = quantize(p.color[1], 10, rm, noise(c.random_seed, ox, oy, 1));
-      b = quantize(p.color[2], 10, rm, noise(c.random_seed, ox, oy, 2));
+      r = color_code(c, 0, p.color[0], 10, noise(c.random_seed, ox, oy, 0));
+      g = color_code(c, 1, p.color[1], 10, noise(c.random_seed, ox, oy, 1));
+      b = color_code(c, 2, p.color[2], 10, noise(c.random_seed, ox, oy, 2));
       a = quantize(alpha, 2, rm, noise(c.random_seed, ox, oy, 3));
       bytes[31:0] = (a << 30) | (r << 20) | (g << 10) | b;
     end else if (c.fmt.pixel_format == FMT_FP16_RGBA) begin
@@ -339,9 +376,9 @@ module tb_afl_out_color;
       };
       keep = c.alpha.fill_mode == ALPHA_FILL_DESTINATION ? 8'h3F : 8'hFF;
     end else begin
-      r = quantize(p.color[0], 8, rm, noise(c.random_seed, ox, oy, 0));
-      g = quantize(p.color[1], 8, rm, noise(c.random_seed, ox, oy, 1));
-      b = quantize(p.color[2], 8, rm, noise(c.random_seed, ox, oy, 2));
+      r = color_code(c, 0, p.color[0], 8, noise(c.random_seed, ox, oy, 0));
+      g = color_code(c, 1, p.color[1], 8, noise(c.random_seed, ox, oy, 1));
+      b = color_code(c, 2, p.color[2], 8, noise(c.random_seed, ox, oy, 2));
       a = quantize(alpha, 8, rm, noise(c.random_seed, ox, oy, 3));
       case (c.fmt.pixel_format)
         FMT_A8R8G8B8: bytes[31:0] = {8'(a), 8'(r), 8'(g), 8'(b)};
@@ -507,7 +544,23 @@ module tb_afl_out_color;
     bpp = bytes_per_pixel(c.fmt.pixel_format);
     c.plane_addr[0] = 64'(32 * $urandom_range(1, 4096)) + 64'h1_0000_0000;
     c.plane_pitch[0] = 32 * (((memory_last_x(c) + 1) * bpp + 31) / 32 + $urandom_range(0, 3));
+    draw_input_u16(c);
     return c;
+  endfunction
+
+  // OutGInputU16 on a third of the jobs, with the code clamp on half of those.
+  // The FP16 RGBA format ignores both bits here, as the clamp is not modelled
+  // for FP16 values.
+  function automatic void draw_input_u16(inout afl_out_cfg_t c);
+    c.ctrl.input_u16 = $urandom_range(0, 2) == 0;
+    c.ctrl.clamp_en = c.ctrl.input_u16 && c.fmt.pixel_format != FMT_FP16_RGBA &&
+        $urandom_range(0, 1);
+    c.clamp.r_min = 16'($urandom_range(0, 20000));
+    c.clamp.g_min = 16'($urandom_range(0, 20000));
+    c.clamp.b_min = 16'($urandom_range(0, 40000));
+    c.clamp.r_max = 16'($urandom_range(30000, 65535));
+    c.clamp.g_max = 16'($urandom_range(30000, 65535));
+    c.clamp.b_max = 16'($urandom_range(20000, 65535));
   endfunction
 
   // Edges of one axis with the parity that a subsampled memory axis needs
@@ -601,6 +654,7 @@ module tb_afl_out_color;
           64'(32 * $urandom_range(0, 4096));
       c.plane_pitch[p] = 32 * (((columns << bytes_log2) + 31) / 32 + $urandom_range(0, 3));
     end
+    draw_input_u16(c);
     return c;
   endfunction
 
@@ -759,9 +813,9 @@ module tb_afl_out_color;
         $error("job %0d: %0d quads took %0d cycles", job, quads_in_job, cycles);
       end
       $display(
-          "job %0d: format %0d fill %0d round %0d transpose %0d flip %0d%0d, %0d quads in %0d cycles",
+          "job %0d: format %0d fill %0d round %0d transpose %0d flip %0d%0d u16 %0d clamp %0d, %0d quads in %0d cycles",
           job, c.fmt.pixel_format, c.alpha.fill_mode, c.ctrl.round_mode, c.ctrl.transpose,
-          c.ctrl.flip_x, c.ctrl.flip_y, quads_in_job, cycles);
+          c.ctrl.flip_x, c.ctrl.flip_y, c.ctrl.input_u16, c.ctrl.clamp_en, quads_in_job, cycles);
     end
     if (errors != 0) begin
       $fatal(1, "tb_afl_out_color: %0d errors", errors);
