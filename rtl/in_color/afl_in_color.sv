@@ -334,13 +334,17 @@ module afl_in_color (
   assign seg_cfg_domain_eotf = cfg.cfg.slot[pre_side[SEG_DOMAIN].quad.slot].ctrl.eotf_en;
   assign pre_rgb_en = cfg.cfg.slot[pre_side[SEG_RGB].quad.slot].ctrl.bitp_csc1_en;
 
-  // LMS to RGB noise thresholds of every slot, as FP16 magnitudes
-  logic [NUM_SLOTS-1:0][14:0] rgb_threshold_q;
+  // LMS to RGB noise thresholds of every slot number, as FP16 magnitudes
+  logic [14:0] rgb_threshold_q[2**SLOT_W];
   logic [14:0] pre_rgb_threshold;
 
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      rgb_threshold_q[s] <= noise_threshold_fp16(cfg.cfg.slot[s].bitp.noise_threshold);
+  for (genvar s = 0; s < 2 ** SLOT_W; s++) begin : g_threshold
+    if (s < NUM_SLOTS) begin : g_slot
+      always_ff @(posedge clk) begin
+        rgb_threshold_q[s] <= noise_threshold_fp16(cfg.cfg.slot[s].bitp.noise_threshold);
+      end
+    end else begin : g_none
+      assign rgb_threshold_q[s] = '0;
     end
   end
 
