@@ -563,6 +563,13 @@ normalizing shift and one rounding, to FP32 or FP16. Synthesis placed a
 single 54-bit and a 94-bit add on the worst paths of the colour units
 before these splits.
 
+The LMS to RGB matrix is built with a wider accumulator (``WIDE_INPUT``):
+101 bits in units of 2^-64. The direct inverse PQ scaling can hand it
+multiples of 2^-48 (a subnormal ``BitpLutFpScale``) and values up to 2^19 (a
+saturated P value times 65504 / 2^24), which the 94-bit form would round or
+wrap. RGB to LMS keeps the 94-bit form because its inputs never leave the
+old range and its first stage is the unit's worst path.
+
 Segmented LUT lane. ``afl_lut_lane`` is shared by all five curves and the
 OETF. Code addresses take the segment from the top four bits; light
 addresses first form U = floor(m F) with a 24x32 multiply in two halves and
@@ -584,6 +591,19 @@ the entries of groups split across two bursts), and a working-set copy
 writes all eight RAMs at once. Interpolation is a subtract, a multiply by
 the fraction and an add; FP16 curves interpolate exactly in integers and
 round once to FP32. Every mode has the same 13-clock latency.
+
+The PQ and inverse PQ lanes are built with ``SCALING``, which adds the
+direct transfer selection (``FitpLutTfsel`` or ``BitpLutTfsel`` 2) without a
+stage of its own. For PQ the light address U is already there at stage 4, so
+floor(U / 256), or 2^24 at the end, rides beside the lookup and replaces the
+interpolated value just before the mirror. For inverse PQ we reuse the FP32
+interpolation. The first entry is taken as 0, the difference as m with the
+sign of S, and the fraction as the 11-bit significand of S, so the existing
+multiply gives m times that significand exactly. The exponent bias of the
+final rounding, normally the constant for 2^-44, becomes E + 78 for the
+exponent field E of S (1 for a subnormal). A non-finite S takes the path of a
+non-finite entry and is widened. The only new logic on an existing path is a
+2:1 select in stage 9 of the FP32 lane and in stage 12 of the P lane.
 
 Curve store. EOTF and tone curves differ per slot, and the lanes can only
 read small copies, so ``afl_in_color_curves`` keeps every slot's curves in
@@ -626,6 +646,13 @@ rounding.
 Warnings and handling. The FITP CSC0 and BITP CSC1 stages record their raw
 results for the lanes that carry pixels (not filled from the override) and
 then apply the slot's ``SCFp16HandleMode`` in the stage's last register.
+Before that, the LMS to RGB result goes through its noise threshold
+(``BitpCsc1NoiseThreshold``). The threshold of every slot is turned into an
+FP16 magnitude pattern in a register, so the item's slot selects 15 bits for
+one compare behind the matrix's output register, away from the matrix's own
+stages. For example, T = 12 gives 12 x 2^-13 = 0x1600, and a result of
+0x15FF or less in magnitude becomes +0. Infinities and NaN lie above every
+pattern and are never cleared.
 
 Blender
 -------
@@ -657,7 +684,11 @@ per lane and channel on its own job curve) and OCSC1 (``afl_out_ocsc1``, the
 full width and the drained item carries them clamped to [0, 65535]. The
 output hub picks the output and TNR sources; ``afl_out_clamp`` applies
 ``OutGClampEn`` there, with the limits converted to FP16 by
-``afl_fp16_from_u16`` for FP16 values going to a fixed-point format.
+``afl_fp16_from_u16`` for FP16 values going to a fixed-point format. Whether
+the formatter sees a code or FP16 is one job-constant flag. ``OutGInputU16``
+sets it for every fixed-point format, so the FP16 bits of an OCSC0 result
+are clamped and quantized as a U0.16 code (0x3C00, FP16 1.0, becomes code
+15360, about 0.234). The flag never reaches alpha or the TNR tap.
 ``afl_out_quantize`` rounds every component to n bits (2, 8, 10, 12 or 16)
 in three stages. An FP16 value below 1.0 is s 2^(e - 25) with an 11-bit
 significand s, so q = s (2^n - 1) 2^(e - 1) / 2^24 is exact. The first stage
