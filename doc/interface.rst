@@ -482,7 +482,8 @@ Table loading
 ~~~~~~~~~~~~~
 
 A curve is fetched when its stage is enabled in an enabled slot (EOTF in
-either mode, tone curve), or in any enabled slot (PQ, inverse PQ), or for the
+either mode, tone curve), or in any enabled slot (PQ and inverse PQ, whatever
+their transfer selection), or for the
 output (OETF). A read error on a table read, or an abort, during the load of
 a job's tables stops the load at once: no further table read is issued, the
 reads already issued are waited for and their data is dropped, and no table
@@ -945,7 +946,9 @@ The domain change turns a code v (color and alpha) into F(v) = RNE(v / 65535)
 rounded to FP16 and held exactly in FP32, so 65535 gives exactly 1.0 and
 -98303 gives -1.5; FP32 values (after the EOTF) and FP16 sources pass. The
 output rounds an FP32 value to FP16 with round to nearest even; a magnitude
-of 65520 or more gives an infinity. With every stage bypassed a code
+of 65520 or more gives an infinity. A NaN keeps its sign and the upper ten
+bits of its payload; if those are all zero, the result is the quiet NaN with
+the top payload bit set. With every stage bypassed a code
 therefore becomes F(v), and FP16 sources pass unchanged.
 
 The PQ and inverse PQ stages look up the job's curves when their transfer
@@ -1220,7 +1223,8 @@ OCSC1            ``OCsc1MatrixEn`` code     code, matrix ``OCsc1MatCoeff``
 The matrices are computed as in "Input color" (OCSC0 takes its FP16 inputs
 as FP32 values and OCSC1 is a fixed-point matrix on 20-bit codes, 65535
 meaning 1.0). The OETF takes the light address of its FP16 input with
-``OetfFpNorm``, and its result is a code. Before the OETF lookup, a
+``OetfFpNorm``, and its result is a code saturated to [0, 65535], so a
+mirrored negative input gives 0. Before the OETF lookup, a
 finite x of magnitude below T 2^-13, where T is ``OetfNoiseThreshold``
 (U3.3 in units of 1/1024), becomes +0. T = 0 disables this. The configuration check rejects
 (code COLOR_CHAIN) OCSC1 without the OETF, and the FP16 RGBA output format
