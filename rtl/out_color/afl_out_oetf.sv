@@ -1,7 +1,7 @@
 // OETF lane: the output transfer curve, from the FP16 OCSC0 result to 16-bit
-// codes (negative with mirroring). Small values are first set to zero by the
-// noise threshold. The codes go on to OCSC1 at full width; the item carries
-// them clamped to [0, 65535].
+// codes. Small values are first set to zero by the noise threshold. A mirrored
+// negative input gives a negative lookup, which is saturated to 0 like any
+// code outside [0, 65535] before OCSC1 and the item take it.
 module afl_out_oetf
   import afl_pkg::*;
   import afl_out_pkg::*;
@@ -113,10 +113,13 @@ module afl_out_oetf
       for (int lane = 0; lane < PPC; lane++) begin
         for (int c = 0; c < 3; c++) begin
           logic signed [afl_color_pkg::CODE_W-1:0] code;
+          logic [15:0] saturated;
           code = afl_color_pkg::CODE_W'($signed(looked_up[lane][c]));
-          out_code[lane][c] <= enable_q ? code : afl_color_pkg::CODE_W'(item_q.pixel[lane].color[c]);
+          saturated = code < 0 ? '0 : code > 65535 ? 16'hFFFF : 16'(code);
+          out_code[lane][c] <= enable_q ? afl_color_pkg::CODE_W'(saturated) :
+              afl_color_pkg::CODE_W'(item_q.pixel[lane].color[c]);
           if (enable_q) begin
-            out_item.pixel[lane].color[c] <= code < 0 ? '0 : code > 65535 ? 16'hFFFF : 16'(code);
+            out_item.pixel[lane].color[c] <= saturated;
           end
         end
       end
