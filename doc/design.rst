@@ -680,8 +680,9 @@ Output color and formatter
 float matrix, with the output's FP16 handling and the OCSC0 warnings), the
 OETF (``afl_out_oetf``: the noise threshold, then a light-address LUT lane
 per lane and channel on its own job curve) and OCSC1 (``afl_out_ocsc1``, the
-20-bit fixed matrix on the OETF codes). The OETF passes its codes to OCSC1 at
-full width and the drained item carries them clamped to [0, 65535]. The
+20-bit fixed matrix on the OETF codes). The OETF saturates its codes to
+[0, 65535] before OCSC1 and the item take them, which only changes the
+result of a mirrored negative input (a negative lookup becomes 0). The
 output hub picks the output and TNR sources; ``afl_out_clamp`` applies
 ``OutGClampEn`` there, with the limits converted to FP16 by
 ``afl_fp16_from_u16`` for FP16 values going to a fixed-point format. Whether
