@@ -987,7 +987,7 @@ large surface cache   -23        -564         75,965     29,445       39,765  64
 large read DMA        10         -38          2,005      0            3,366   none                                                                                 ``make synth``
 large unpack and CUPS 0          -237         75,047     0            62,368  none                                                                                 ``make synth-large-unpack``
 large resampler       12         -282         142,833    16,511       138,860 60 fakeregfile_128x64                                                                ``make synth-large-resampler``
-large input color     -72        -6988        281,547    24,767       315,212 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
+large input color     -44        -7005        284,140    24,767       321,169 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
 large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                ``make synth``
 large TNR             0          -447         112,036    25,894       62,101  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
 large output color    -104       -499         64,249     0            76,113  none                                                                                 ``make synth-large-out_color``
@@ -1008,7 +1008,7 @@ large surface cache   -23        u_fill_req.column_addr_3[0] to u_fill_req.req_4
 large read DMA        10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
 large unpack and CUPS 0          u_cups.vertical_q[31] to u_cups.g_row[0].u_row.product_1[1185]
 large resampler       12         g_lane[2].g_comp[0].u_block.g_row[4].u_dot.product_q[3][0] to g_lane[2].g_comp[0].u_block.g_row[4].u_dot.g_join.first_q[62]
-large input color     -72        g_segment[2].u_stage.out_value[209] to g_lane[1].u_lms.low_q[359]
+large input color     -44        cfg_cfg[13536] to u_tone_setup.g_slot[1].g_gap[0].remainder_q[15]
 large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
 large TNR             0          u_core.g_lane[1].g_channel[1].u_bilateral.weight_q[136] to u_core.g_lane[1].g_channel[1].u_bilateral.product_q[399]
 large output color    -104       u_ocsc0.g_lane[0].u_matrix.term_q[1][1][3] to u_ocsc0.g_lane[0].u_matrix.pair_q[1][0][33]
@@ -1042,13 +1042,18 @@ stage), which now takes two stages. With that and the split floating-point
 adds it misses by 72 ps, by the timing of the whole, from a segment's value
 register through its fan-out to the first half-product multiply of the same
 matrix (``afl_mat34_float`` stage 1); the estimate's own paths are within 10
-ps. That path is not changed yet.
+ps. That path was not changed. The next run, with the direct transfer
+selections, the LMS to RGB noise threshold and its wider accumulator added,
+missed by 44 ps, again by the timing of the whole, now on a path from the
+configuration port into the gap setup of the tone map
+(``afl_in_color_tone_setup``). None of the paths that its log lists runs
+through the added logic.
 
 The geometry engine now meets the clock. Its netlist figure (-1,967 ps) is a
 single full adder in the mesh fetch that drives the write address of all 16
 point-buffer macros, which layout repair will buffer.
 
-The input colour unit is by far the largest, at 281,547 um2 with 315,212
+The input colour unit is by far the largest, at 284,140 um2 with 321,169
 flops. Its curve working sets and job curves are flop arrays of 131 Kbit,
 each read by all four lanes, and the delay lines of its ten segments carry
 the 512-bit value of the quad beside every one of the 112 arithmetic stages
