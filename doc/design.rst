@@ -990,7 +990,7 @@ large resampler       12         -282         142,833    16,511       138,860 60
 large input color     -44        -7005        284,140    24,767       321,169 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
 large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                ``make synth``
 large TNR             0          -447         112,036    25,894       62,101  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
-large output color    -104       -499         64,249     0            76,113  none                                                                                 ``make synth-large-out_color``
+large output color    35         -278         69,706     0            84,793  none                                                                                 ``make synth-large-out_color``
 large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46                                                                 ``make synth``
 small whole (*)       -120       -505         276,252    52,565       250,545 94 fakeregfile_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth``
 ===== =============== ========== ============ ========== ============ ======= ==================================================================================== ==============================
@@ -1011,7 +1011,7 @@ large resampler       12         g_lane[2].g_comp[0].u_block.g_row[4].u_dot.prod
 large input color     -44        cfg_cfg[13536] to u_tone_setup.g_slot[1].g_gap[0].remainder_q[15]
 large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
 large TNR             0          u_core.g_lane[1].g_channel[1].u_bilateral.weight_q[136] to u_core.g_lane[1].g_channel[1].u_bilateral.product_q[399]
-large output color    -104       u_ocsc0.g_lane[0].u_matrix.term_q[1][1][3] to u_ocsc0.g_lane[0].u_matrix.pair_q[1][0][33]
+large output color    35         u_oetf.lut_set_q[22] to u_oetf.g_lane[2].g_channel[2].u_lane.g_light.low_q[39]
 large write DMA       6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
 small whole (*)       -120       u_cache.u_ways.ways_q[0] to u_cache.u_ways.ways_q[15]
 ===== =============== ========== ===========================================================================================================================
@@ -1032,8 +1032,10 @@ final add moved into the next stage, which only copied it, and TNR now meets
 the clock. The output colour unit missed by 70 ps on the 54-bit offset add
 of ``afl_mat34_fixed`` in OCSC1. Once that matrix summed in carry-save form,
 the next run missed by 104 ps on the 94-bit pair add of ``afl_mat34_float``
-in OCSC0, which was then split the same way and has not been synthesized
-again. The input colour unit first missed by 254 ps from the configuration
+in OCSC0, which was then split the same way. The run after that split, which
+also has the OETF saturation and ``OutGInputU16``, meets the clock with 35
+ps to spare, and its latest path is the OETF lane's first half product. The
+input colour unit first missed by 254 ps from the configuration
 port through the eight-way slot select to the first multiply of the
 RGB-to-LMS matrix. With the slot settings of each segment registered as its
 item enters, it missed by 153 ps on the tone map's blend weight (a
