@@ -1,4 +1,5 @@
-// Unit test of afl_out_color with a TNR tap sink
+// Unit test of afl_out_color with a TNR tap sink, the colour stages bypassed
+// or, on some jobs, a flat OETF curve and OCSC1 as an offset
 module tb_afl_out_color;
   import afl_pkg::*;
   import afl_out_pkg::afl_out_fmt_t;
@@ -11,6 +12,9 @@ module tb_afl_out_color;
   localparam int unsigned MaxWidth = 200;
   localparam int unsigned MaxHeight = 90;
   localparam logic [15:0] Fp16One = 16'h3C00;
+  // Every OETF entry, so a lookup gives it, or its negative when mirrored
+  localparam int unsigned OetfLevel = 40000;
+  localparam int unsigned OetfIntervals = 512;
 
   logic clk;
   logic rst_n;
@@ -39,14 +43,29 @@ module tb_afl_out_color;
     forever #5 clk = ~clk;
   end
 
-  // Unused sides of the interfaces
-  assign tbl.valid = 1'b0;
-  assign tbl.table_id = TABLE_OETF;
-  assign tbl.slot = '0;
-  assign tbl.header = 1'b0;
-  assign tbl.index = '0;
-  assign tbl.data = '0;
+  // Unused side of the interface
   assign out_wr.fence_done = 1'b0;
+
+  // Flat OETF curve, 32 intervals in each segment, loaded once after reset
+  task automatic load_oetf();
+    for (int i = 0; i < 3 + OetfIntervals + 1; i++) begin
+      @(negedge clk);
+      tbl.valid = 1'b1;
+      tbl.table_id = TABLE_OETF;
+      tbl.slot = '0;
+      tbl.header = i < 3;
+      tbl.index = TABLE_INDEX_W'(i < 3 ? i : i - 3);
+      tbl.data = '0;
+      if (i < 3) begin
+        for (int k = 0; k < 16; k++) tbl.data[3*k+:3] = 3'd5;
+      end else begin
+        tbl.data[47:0] = {3{16'(OetfLevel)}};
+      end
+    end
+    @(negedge clk);
+    tbl.valid = 1'b0;
+    repeat (64) @(negedge clk);
+  endtask
 
   // TNR tap sink, ready most of the time
   always @(negedge clk) begin
@@ -138,12 +157,22 @@ module tb_afl_out_color;
 
   // A color component at the formatter of a fixed-point format. With
   // OutGInputU16 the FP16 bits are a code, clamped against the code limits.
+  // With the OETF selected the code is the flat curve's level, 0 for a
+  // mirrored negative input (saturated), plus the OCSC1 offset.
   function automatic int unsigned color_code(input afl_out_cfg_t c, input int unsigned channel,
                                              input logic [15:0] value, input int unsigned n,
                                              input int unsigned r);
     logic [15:0] low;
     logic [15:0] high;
-    if (!c.ctrl.input_u16) begin
+    if (c.ctrl.oetf_en && c.hub.outg_src != OUTHUB_OCSC0) begin
+      int code;
+      code = value[15] && !(value[14:10] == 5'h1F && value[9:0] != 0) && c.oetf.mirror ?
+          0 : OetfLevel;
+      if (c.hub.outg_src == OUTHUB_OCSC1 && c.ctrl.ocsc1_en) begin
+        code += int'(c.ocsc1[4*channel+3]);
+      end
+      value = code > 65535 ? 16'hFFFF : 16'(code);
+    end else if (!c.ctrl.input_u16) begin
       return quantize(value, n, c.ctrl.round_mode, r);
     end
     low  = channel == 0 ? c.clamp.r_min : channel == 1 ? c.clamp.g_min : c.clamp.b_min;
@@ -552,6 +581,18 @@ module tb_afl_out_color;
   // The FP16 RGBA format ignores both bits here, as the clamp is not modelled
   // for FP16 values.
   function automatic void draw_input_u16(inout afl_out_cfg_t c);
+    if (c.fmt.pixel_format != FMT_FP16_RGBA && $urandom_range(0, 3) == 0) begin
+      c.ctrl.oetf_en  = 1'b1;
+      c.oetf.mirror   = $urandom_range(0, 1);
+      c.oetf.interp   = $urandom_range(0, 1);
+      c.oetf_fp_norm  = $urandom();
+      c.hub.outg_src  = $urandom_range(0, 1) ? OUTHUB_OETF : OUTHUB_OCSC1;
+      c.ctrl.ocsc1_en = $urandom_range(0, 3) != 0;
+      for (int row = 0; row < 3; row++) begin
+        c.ocsc1[4*row+row] = 32'd65536;
+        c.ocsc1[4*row+3]   = $urandom_range(0, 1) ? 32'd20000 : 32'd0;
+      end
+    end
     c.ctrl.input_u16 = $urandom_range(0, 2) == 0;
     c.ctrl.clamp_en = c.ctrl.input_u16 && c.fmt.pixel_format != FMT_FP16_RGBA &&
         $urandom_range(0, 1);
@@ -753,9 +794,11 @@ module tb_afl_out_color;
     cfg.job_active = 1'b0;
     cfg.stop = 1'b0;
     cfg.surface_id = '0;
+    tbl.valid = 1'b0;
     rst_n = 1'b0;
     repeat (8) @(posedge clk);
     rst_n = 1'b1;
+    load_oetf();
 
     for (int job = 0; job < Jobs + YuvJobs; job++) begin
       c = job < Jobs ? random_cfg(job) : random_yuv_cfg(job - Jobs);
@@ -813,9 +856,10 @@ module tb_afl_out_color;
         $error("job %0d: %0d quads took %0d cycles", job, quads_in_job, cycles);
       end
       $display(
-          "job %0d: format %0d fill %0d round %0d transpose %0d flip %0d%0d u16 %0d clamp %0d, %0d quads in %0d cycles",
+          "job %0d: format %0d fill %0d round %0d transpose %0d flip %0d%0d u16 %0d clamp %0d oetf %0d mirror %0d source %0d, %0d quads in %0d cycles",
           job, c.fmt.pixel_format, c.alpha.fill_mode, c.ctrl.round_mode, c.ctrl.transpose,
-          c.ctrl.flip_x, c.ctrl.flip_y, c.ctrl.input_u16, c.ctrl.clamp_en, quads_in_job, cycles);
+          c.ctrl.flip_x, c.ctrl.flip_y, c.ctrl.input_u16, c.ctrl.clamp_en, c.ctrl.oetf_en,
+          c.oetf.mirror, c.hub.outg_src, quads_in_job, cycles);
     end
     if (errors != 0) begin
       $fatal(1, "tb_afl_out_color: %0d errors", errors);
