@@ -31,6 +31,7 @@ rtl/common/afl_ram_1r1w.sv
 rtl/common/afl_ram_sp.sv
 rtl/common/afl_ram_nr1w.sv
 rtl/common/afl_skid.sv
+rtl/common/afl_delay.sv
 rtl/common/fp16/afl_fp16_class.sv
 rtl/common/fp16/afl_fp16_dot2.sv
 rtl/common/fp16/afl_fp16_from_u16.sv
@@ -60,7 +61,6 @@ rtl/geom/afl_geom_fp.sv
 rtl/geom/afl_geom_split.sv
 rtl/geom/afl_geom_setup.sv
 rtl/geom/afl_geom_walk.sv
-rtl/geom/afl_geom_delay.sv
 rtl/geom/afl_geom_persp_lane.sv
 rtl/geom/afl_geom_persp.sv
 rtl/geom/afl_geom_mesh_map.sv
@@ -86,7 +86,6 @@ rtl/unpack/afl_unpack_cups.sv
 rtl/unpack/afl_unpack_fmt.sv
 rtl/resampler/afl_resampler.sv
 rtl/resampler/afl_rsmp_coef.sv
-rtl/resampler/afl_rsmp_delay.sv
 rtl/resampler/afl_rsmp_dot.sv
 rtl/resampler/afl_rsmp_round.sv
 rtl/resampler/afl_rsmp_block.sv

@@ -66,14 +66,14 @@ module afl_geom_warp
     end
   end
 
-  afl_geom_delay #(
-      .T    (scale_t),
+  afl_delay #(
+      .WIDTH($bits(scale_t)),
       .DEPTH(MESH_MAP_LATENCY)
   ) u_delay_a (
-      .clk   (clk),
-      .enable(enable_a),
-      .in    (scale_in),
-      .out   (scale_a)
+      .clk     (clk),
+      .enable  (enable_a),
+      .in_data (scale_in),
+      .out_data(scale_a)
   );
 
 
@@ -93,14 +93,14 @@ module afl_geom_warp
     end
   end
 
-  afl_geom_delay #(
-      .T    (scale_t),
+  afl_delay #(
+      .WIDTH($bits(scale_t)),
       .DEPTH(PERSP_LATENCY)
   ) u_delay_b (
-      .clk   (clk),
-      .enable(enable_b),
-      .in    (scale_a),
-      .out   (scale_b)
+      .clk     (clk),
+      .enable  (enable_b),
+      .in_data (scale_a),
+      .out_data(scale_b)
   );
 
   // Perspective and affine
@@ -202,14 +202,14 @@ module afl_geom_warp
         .pv            (mesh_out.v)
     );
 
-    afl_geom_delay #(
-        .T    (mesh_out_t),
+    afl_delay #(
+        .WIDTH($bits(mesh_out_t)),
         .DEPTH(PERSP_LATENCY - MESH_LATENCY)
     ) u_mesh_delay (
-        .clk   (clk),
-        .enable(enable_b),
-        .in    (mesh_out),
-        .out   (mesh_late)
+        .clk     (clk),
+        .enable  (enable_b),
+        .in_data (mesh_out),
+        .out_data(mesh_late)
     );
 
     assign mesh_u = mesh_late.u;

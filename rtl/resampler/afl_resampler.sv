@@ -119,14 +119,14 @@ module afl_resampler
   for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
     coef_t [LONG_TAPS-1:0] coef_v_late;
 
-    afl_rsmp_delay #(
-        .WIDTH ($bits(coef_v_late)),
-        .STAGES(VerticalCoefStages)
+    afl_delay #(
+        .WIDTH($bits(coef_v_late)),
+        .DEPTH(VerticalCoefStages)
     ) u_coef_v (
-        .clk   (clk),
-        .enable(enable),
-        .in    (coef_v_s[lane]),
-        .out   (coef_v_late)
+        .clk     (clk),
+        .enable  (enable),
+        .in_data (coef_v_s[lane]),
+        .out_data(coef_v_late)
     );
 
     for (genvar comp = 0; comp < Comps; comp++) begin : g_comp
@@ -183,14 +183,14 @@ module afl_resampler
     end
   end
 
-  afl_rsmp_delay #(
-      .WIDTH ($bits(afl_src_dest_t) + PPC + 2),
-      .STAGES(BlockStages)
+  afl_delay #(
+      .WIDTH($bits(afl_src_dest_t) + PPC + 2),
+      .DEPTH(BlockStages)
   ) u_record (
-      .clk   (clk),
-      .enable(enable),
-      .in    ({rec_s.dest, lanes_s, rec_s.plan.part_last, nofetch_s}),
-      .out   ({dest_f, part_lanes_f, part_last_f, nofetch_f})
+      .clk     (clk),
+      .enable  (enable),
+      .in_data ({rec_s.dest, lanes_s, rec_s.plan.part_last, nofetch_s}),
+      .out_data({dest_f, part_lanes_f, part_last_f, nofetch_f})
   );
 
   // Quad assembly: a split quad gathers its lanes over its requests

@@ -195,24 +195,24 @@ module afl_rsmp_block
     end
   end
 
-  afl_rsmp_delay #(
-      .WIDTH (Side6W - $bits(code_t)),
-      .STAGES(5)
+  afl_delay #(
+      .WIDTH(Side6W - $bits(code_t)),
+      .DEPTH(5)
   ) u_side_6 (
-      .clk   (clk),
-      .enable(enable),
-      .in    ({control_1, row_class_1, block_class_1, tap_1[Center][Center], first_col_1}),
-      .out   ({control_6, row_class_6, block_class_6, center_6, first_col_6})
+      .clk     (clk),
+      .enable  (enable),
+      .in_data ({control_1, row_class_1, block_class_1, tap_1[Center][Center], first_col_1}),
+      .out_data({control_6, row_class_6, block_class_6, center_6, first_col_6})
   );
 
-  afl_rsmp_delay #(
-      .WIDTH ($bits(code_t)),
-      .STAGES(4)
+  afl_delay #(
+      .WIDTH($bits(code_t)),
+      .DEPTH(4)
   ) u_center_6 (
-      .clk   (clk),
-      .enable(enable),
-      .in    (center_aligned_2),
-      .out   (center_aligned_6)
+      .clk     (clk),
+      .enable  (enable),
+      .in_data (center_aligned_2),
+      .out_data(center_aligned_6)
   );
 
   // Separable: stages 7 and 8 round the rows
@@ -234,14 +234,14 @@ module afl_rsmp_block
   control_t control_8;
   afl_comp_t [BLOCK-1:0] first_col_8;
 
-  afl_rsmp_delay #(
-      .WIDTH ($bits(control_t) + BLOCK * SRC_COMP_W),
-      .STAGES(2)
+  afl_delay #(
+      .WIDTH($bits(control_t) + BLOCK * SRC_COMP_W),
+      .DEPTH(2)
   ) u_side_8 (
-      .clk   (clk),
-      .enable(enable),
-      .in    ({control_6, first_col_6}),
-      .out   ({control_8, first_col_8})
+      .clk     (clk),
+      .enable  (enable),
+      .in_data ({control_6, first_col_6}),
+      .out_data({control_8, first_col_8})
   );
 
   // A 1-tap horizontal filter passes its tap unchanged
@@ -316,14 +316,14 @@ module afl_rsmp_block
       .sum       (column_sum_15)
   );
 
-  afl_rsmp_delay #(
-      .WIDTH ($bits(tap_class_t) + 1),
-      .STAGES(6)
+  afl_delay #(
+      .WIDTH($bits(tap_class_t) + 1),
+      .DEPTH(6)
   ) u_column_side (
-      .clk   (clk),
-      .enable(enable),
-      .in    ({column_class_9, control_9.fp16}),
-      .out   ({column_class_15, fp16_15})
+      .clk     (clk),
+      .enable  (enable),
+      .in_data ({column_class_9, control_9.fp16}),
+      .out_data({column_class_15, fp16_15})
   );
 
   afl_rsmp_round u_column_round (
@@ -340,14 +340,14 @@ module afl_rsmp_block
   // A 1-tap vertical filter passes the row result unchanged
   afl_comp_t first_row_17;
 
-  afl_rsmp_delay #(
-      .WIDTH (SRC_COMP_W),
-      .STAGES(9)
+  afl_delay #(
+      .WIDTH(SRC_COMP_W),
+      .DEPTH(9)
   ) u_first_row (
-      .clk   (clk),
-      .enable(enable),
-      .in    (horizontal_8[0]),
-      .out   (first_row_17)
+      .clk     (clk),
+      .enable  (enable),
+      .in_data (horizontal_8[0]),
+      .out_data(first_row_17)
   );
 
   // Convolution: stages 7 to 9 add the rows
@@ -382,14 +382,14 @@ module afl_rsmp_block
     end
   end
 
-  afl_rsmp_delay #(
-      .WIDTH ($bits(control_t) + $bits(tap_class_t) + $bits(code_t) + SRC_COMP_W),
-      .STAGES(4)
+  afl_delay #(
+      .WIDTH($bits(control_t) + $bits(tap_class_t) + $bits(code_t) + SRC_COMP_W),
+      .DEPTH(4)
   ) u_side_10 (
-      .clk   (clk),
-      .enable(enable),
-      .in    ({control_6, block_class_6, center_aligned_6, center_6}),
-      .out   ({control_10, block_class_10, center_aligned_10, center_10})
+      .clk     (clk),
+      .enable  (enable),
+      .in_data ({control_6, block_class_6, center_aligned_6, center_6}),
+      .out_data({control_10, block_class_10, center_aligned_10, center_10})
   );
 
   // Stage 11: FP16 coring and limit in the finer units
@@ -472,14 +472,14 @@ module afl_rsmp_block
       .result(conv_result_14)
   );
 
-  afl_rsmp_delay #(
-      .WIDTH ($bits(control_t) + SRC_COMP_W),
-      .STAGES(2)
+  afl_delay #(
+      .WIDTH($bits(control_t) + SRC_COMP_W),
+      .DEPTH(2)
   ) u_side_14 (
-      .clk   (clk),
-      .enable(enable),
-      .in    ({control_12, center_12}),
-      .out   ({control_14, center_14})
+      .clk     (clk),
+      .enable  (enable),
+      .in_data ({control_12, center_12}),
+      .out_data({control_14, center_14})
   );
 
   // Stages 15 and 16: fixed-point coring, limit and sum with the center
@@ -541,14 +541,14 @@ module afl_rsmp_block
     end
   end
 
-  afl_rsmp_delay #(
-      .WIDTH (SRC_COMP_W),
-      .STAGES(17)
+  afl_delay #(
+      .WIDTH(SRC_COMP_W),
+      .DEPTH(17)
   ) u_near (
-      .clk   (clk),
-      .enable(enable),
-      .in    (near_0),
-      .out   (near_17)
+      .clk     (clk),
+      .enable  (enable),
+      .in_data (near_0),
+      .out_data(near_17)
   );
 
   // Stage 18: mode select and clamp

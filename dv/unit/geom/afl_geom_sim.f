@@ -9,7 +9,6 @@ rtl/geom/afl_src_pkg.sv
 rtl/geom/afl_geom_pkg.sv
 rtl/geom/afl_geom_setup.sv
 rtl/geom/afl_geom_walk.sv
-rtl/geom/afl_geom_delay.sv
 rtl/geom/afl_geom_persp_lane.sv
 rtl/geom/afl_geom_persp.sv
 rtl/geom/afl_geom_mesh_map.sv

@@ -7,7 +7,6 @@ rtl/geom/afl_src_pkg.sv
 rtl/resampler/afl_rsmp_pkg.sv
 rtl/resampler/afl_rsmp_coef_pkg.sv
 rtl/resampler/afl_rsmp_coef.sv
-rtl/resampler/afl_rsmp_delay.sv
 rtl/resampler/afl_rsmp_dot.sv
 rtl/resampler/afl_rsmp_round.sv
 rtl/resampler/afl_rsmp_block.sv

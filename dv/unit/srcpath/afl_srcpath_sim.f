@@ -17,7 +17,6 @@ rtl/unpack/afl_unpack_cups.sv
 rtl/unpack/afl_unpack_cups_chk.sv
 rtl/unpack/afl_unpack_bind.sv
 rtl/resampler/afl_rsmp_coef.sv
-rtl/resampler/afl_rsmp_delay.sv
 rtl/resampler/afl_rsmp_dot.sv
 rtl/resampler/afl_rsmp_round.sv
 rtl/resampler/afl_rsmp_block.sv
