@@ -58,59 +58,25 @@ module afl_resampler
   );
 
   // Setup
+  logic valid_s;
   // The record's padding and most of the plan are not read here
   /* verilator lint_off UNUSEDSIGNAL */
-  afl_src_rec_t rec_s;
+  filter_slot_t slot_s;
   afl_conv_cfg_t conv_cfg_s;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic valid_s;
-  logic [PPC-1:0] lanes_s;
-  logic nofetch_s;
-  afl_src_pixel_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0] block_s;
-  coef_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0] coef_h_s;
-  coef_t [PPC-1:0][LONG_TAPS-1:0] coef_v_s;
-  logic wide_lead_s;
-  logic wide_join_s;
-  logic long_y_s;
-  logic [PPC-1:0] keep_s;
-  logic [PPC-1:0] one_x_s;
-  logic [PPC-1:0] one_y_s;
-  logic [PPC-1:0][BLOCK_W-1:0] near_row_s;
-  logic [PPC-1:0][BLOCK_W-1:0] near_col_s;
-  logic fp16_s;
-  logic conv_s;
-  logic bypass_s;
-  logic clamp_unit_s;
 
   afl_rsmp_setup u_setup (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enable        (enable),
-      .cfg           (cfg),
-      .tbl           (tbl),
-      .in_valid      (item_valid),
-      .in            (item),
-      .in_hold       (hold),
-      .out_valid     (valid_s),
-      .out_lanes     (lanes_s),
-      .out_rec       (rec_s),
-      .out_nofetch   (nofetch_s),
-      .out_block     (block_s),
-      .out_coef_h    (coef_h_s),
-      .out_coef_v    (coef_v_s),
-      .out_wide_lead (wide_lead_s),
-      .out_wide_join (wide_join_s),
-      .out_long_y    (long_y_s),
-      .out_keep      (keep_s),
-      .out_one_x     (one_x_s),
-      .out_one_y     (one_y_s),
-      .out_near_row  (near_row_s),
-      .out_near_col  (near_col_s),
-      .out_fp16      (fp16_s),
-      .out_conv      (conv_s),
-      .out_bypass    (bypass_s),
-      .out_clamp_unit(clamp_unit_s),
-      .out_conv_cfg  (conv_cfg_s)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (enable),
+      .cfg         (cfg),
+      .tbl         (tbl),
+      .in_valid    (item_valid),
+      .in          (item),
+      .in_hold     (hold),
+      .out_valid   (valid_s),
+      .out_slot    (slot_s),
+      .out_conv_cfg(conv_cfg_s)
   );
 
   // Lane filters
@@ -125,7 +91,7 @@ module afl_resampler
     ) u_coef_v (
         .clk     (clk),
         .enable  (enable),
-        .in_data (coef_v_s[lane]),
+        .in_data (slot_s.coef_v[lane]),
         .out_data(coef_v_late)
     );
 
@@ -135,7 +101,7 @@ module afl_resampler
       always_comb begin
         for (int row = 0; row < BLOCK; row++) begin
           for (int col = 0; col < BLOCK; col++) begin
-            tap[row][col] = block_s[lane][row][col][comp];
+            tap[row][col] = slot_s.block[lane][row][col][comp];
           end
         end
       end
@@ -144,25 +110,25 @@ module afl_resampler
           .clk         (clk),
           .enable      (enable),
           .tap         (tap),
-          .coef_h      (coef_h_s[lane]),
+          .coef_h      (slot_s.coef_h[lane]),
           .coef_v_late (coef_v_late),
-          .fp16        (fp16_s),
-          .conv        (conv_s),
-          .one_x       (one_x_s[lane]),
-          .one_y       (one_y_s[lane]),
-          .bypass      (bypass_s),
-          .wide_lead   (wide_lead_s),
-          .wide_join   (wide_join_s),
-          .long_y      (long_y_s),
-          .keep        (keep_s[lane]),
-          .near_row    (near_row_s[lane]),
-          .near_col    (near_col_s[lane]),
+          .fp16        (slot_s.fp16),
+          .conv        (slot_s.conv),
+          .one_x       (slot_s.one_x[lane]),
+          .one_y       (slot_s.one_y[lane]),
+          .bypass      (slot_s.bypass),
+          .wide_lead   (slot_s.wide_lead),
+          .wide_join   (slot_s.wide_join),
+          .long_y      (slot_s.long_y),
+          .keep        (slot_s.keep[lane]),
+          .near_row    (slot_s.near_row[lane]),
+          .near_col    (slot_s.near_col[lane]),
           .adjust      (conv_cfg_s.adjust_factor),
           .log2_sum    (conv_cfg_s.log2_coeff_sum),
           .edge_enhance(comp < ColorComps && conv_cfg_s.edge_enhance_en[comp%ColorComps]),
           .thresh_low  (conv_cfg_s.thresh_low),
           .thresh_high (conv_cfg_s.thresh_high),
-          .clamp_unit  (clamp_unit_s),
+          .clamp_unit  (slot_s.clamp_unit),
           .result      (filtered[lane][comp])
       );
     end
@@ -189,7 +155,7 @@ module afl_resampler
   ) u_record (
       .clk     (clk),
       .enable  (enable),
-      .in_data ({rec_s.dest, lanes_s, rec_s.plan.part_last, nofetch_s}),
+      .in_data ({slot_s.rec.dest, slot_s.lanes, slot_s.rec.plan.part_last, slot_s.nofetch}),
       .out_data({dest_f, part_lanes_f, part_last_f, nofetch_f})
   );
 

@@ -1,6 +1,7 @@
 // Resampler widths and the block floating point helpers of its filters
 package afl_rsmp_pkg;
   import afl_pkg::*;
+  import afl_src_pkg::*;
 
   // Lane blocks are at most 5x5 taps, and a 10-tap axis takes two of them
   localparam int unsigned BLOCK = 5;
@@ -58,6 +59,28 @@ package afl_rsmp_pkg;
     logic [EXP_W-1:0] exponent;
     special_t         special;
   } tap_class_t;
+
+  // Slot from the setup stages to the lane filters
+  typedef struct packed {
+    logic [PPC-1:0]                                 lanes;
+    afl_src_rec_t                                   rec;
+    logic                                           nofetch;
+    afl_src_pixel_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0] block;
+    coef_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0]          coef_h;
+    coef_t [PPC-1:0][LONG_TAPS-1:0]                 coef_v;
+    logic                                           wide_lead;
+    logic                                           wide_join;
+    logic                                           long_y;
+    logic [PPC-1:0]                                 keep;
+    logic [PPC-1:0]                                 one_x;
+    logic [PPC-1:0]                                 one_y;
+    logic [PPC-1:0][BLOCK_W-1:0]                    near_row;
+    logic [PPC-1:0][BLOCK_W-1:0]                    near_col;
+    logic                                           fp16;
+    logic                                           conv;
+    logic                                           bypass;
+    logic                                           clamp_unit;
+  } filter_slot_t;
 
   // FP16 fields, subnormals with exponent 1. The helpers take whole 20-bit
   // components and read the FP16 bits they need.

@@ -20,26 +20,9 @@ module afl_rsmp_setup
     input  afl_fp_comp_t in,
     output logic         in_hold,
 
-    output logic                                               out_valid,
-    output logic           [PPC-1:0]                           out_lanes,
-    output afl_src_rec_t                                       out_rec,
-    output logic                                               out_nofetch,
-    output afl_src_pixel_t [PPC-1:0][    BLOCK-1:0][BLOCK-1:0] out_block,
-    output coef_t          [PPC-1:0][    BLOCK-1:0][BLOCK-1:0] out_coef_h,
-    output coef_t          [PPC-1:0][LONG_TAPS-1:0]            out_coef_v,
-    output logic                                               out_wide_lead,
-    output logic                                               out_wide_join,
-    output logic                                               out_long_y,
-    output logic           [PPC-1:0]                           out_keep,
-    output logic           [PPC-1:0]                           out_one_x,
-    output logic           [PPC-1:0]                           out_one_y,
-    output logic           [PPC-1:0][  BLOCK_W-1:0]            out_near_row,
-    output logic           [PPC-1:0][  BLOCK_W-1:0]            out_near_col,
-    output logic                                               out_fp16,
-    output logic                                               out_conv,
-    output logic                                               out_bypass,
-    output logic                                               out_clamp_unit,
-    output afl_conv_cfg_t                                      out_conv_cfg
+    output logic          out_valid,
+    output filter_slot_t  out_slot,
+    output afl_conv_cfg_t out_conv_cfg
 );
 
   localparam int unsigned Reads = PPC + 1;
@@ -289,30 +272,8 @@ module afl_rsmp_setup
     end
   end
 
-  // Slot for the lane filters
-  typedef struct packed {
-    logic [PPC-1:0]                                 lanes;
-    afl_src_rec_t                                   rec;
-    logic                                           nofetch;
-    afl_src_pixel_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0] block;
-    coef_t [PPC-1:0][BLOCK-1:0][BLOCK-1:0]          coef_h;
-    coef_t [PPC-1:0][LONG_TAPS-1:0]                 coef_v;
-    logic                                           wide_lead;
-    logic                                           wide_join;
-    logic                                           long_y;
-    logic [PPC-1:0]                                 keep;
-    logic [PPC-1:0]                                 one_x;
-    logic [PPC-1:0]                                 one_y;
-    logic [PPC-1:0][BLOCK_W-1:0]                    near_row;
-    logic [PPC-1:0][BLOCK_W-1:0]                    near_col;
-    logic                                           fp16;
-    logic                                           conv;
-    logic                                           bypass;
-    logic                                           clamp_unit;
-  } slot_out_t;
-
   logic next_valid;
-  slot_out_t next;
+  filter_slot_t next;
 
   // Wide pairs: the left half waits for its right half, and the join slot
   // replays the right half with taps 5 to 9
@@ -476,7 +437,7 @@ module afl_rsmp_setup
   // Stage 3: registered slot, so that a lead's first block stage can read
   // its join's taps from a register
   logic valid_3;
-  slot_out_t slot_3;
+  filter_slot_t slot_3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -493,22 +454,6 @@ module afl_rsmp_setup
   end
 
   assign out_valid = valid_3;
-  assign out_lanes = slot_3.lanes;
-  assign out_rec = slot_3.rec;
-  assign out_nofetch = slot_3.nofetch;
-  assign out_block = slot_3.block;
-  assign out_coef_h = slot_3.coef_h;
-  assign out_coef_v = slot_3.coef_v;
-  assign out_wide_lead = slot_3.wide_lead;
-  assign out_wide_join = slot_3.wide_join;
-  assign out_long_y = slot_3.long_y;
-  assign out_keep = slot_3.keep;
-  assign out_one_x = slot_3.one_x;
-  assign out_one_y = slot_3.one_y;
-  assign out_near_row = slot_3.near_row;
-  assign out_near_col = slot_3.near_col;
-  assign out_fp16 = slot_3.fp16;
-  assign out_conv = slot_3.conv;
-  assign out_bypass = slot_3.bypass;
-  assign out_clamp_unit = slot_3.clamp_unit;
+  assign out_slot  = slot_3;
+
 endmodule
