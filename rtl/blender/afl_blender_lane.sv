@@ -222,9 +222,9 @@ module afl_blender_lane (
     warn_next = '0;
     for (int c = 0; c < Components; c++) begin
       if (!mask_q[OutDelay][c]) begin
-        warn_next.nan = warn_next.nan || (blended[c][14:10] == '1 && blended[c][9:0] != '0);
-        warn_next.pos_inf = warn_next.pos_inf || blended[c] == FP16_POS_INF;
-        warn_next.neg_inf = warn_next.neg_inf || blended[c] == FP16_NEG_INF;
+        warn_next.nan = warn_next.nan || fp16_is_nan(blended[c][14:0]);
+        warn_next.pos_inf = warn_next.pos_inf || (fp16_is_inf(blended[c][14:0]) && !blended[c][15]);
+        warn_next.neg_inf = warn_next.neg_inf || (fp16_is_inf(blended[c][14:0]) && blended[c][15]);
       end
     end
   end

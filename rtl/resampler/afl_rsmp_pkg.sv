@@ -82,15 +82,11 @@ package afl_rsmp_pkg;
     logic                                           clamp_unit;
   } filter_slot_t;
 
-  // FP16 fields, subnormals with exponent 1. The helpers take whole 20-bit
-  // components and read the FP16 bits they need.
+  // FP16 exponent, subnormals with exponent 1. The helper takes a whole
+  // 20-bit component and reads the FP16 bits it needs.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [EXP_W-1:0] fp16_exponent(input afl_comp_t word);
     return word[14:10] == '0 ? EXP_W'(1) : word[14:10];
-  endfunction
-
-  function automatic logic fp16_is_special(input afl_comp_t word);
-    return word[14:10] == '1;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -100,10 +96,11 @@ package afl_rsmp_pkg;
     tap_class_t result;
     result = '0;
     if (fp16 && coef != '0) begin
-      if (fp16_is_special(word)) begin
-        result.special.nan = word[9:0] != '0;
-        result.special.pos_inf = word[9:0] == '0 && word[15] == coef[TAP_COEF_W-1];
-        result.special.neg_inf = word[9:0] == '0 && word[15] != coef[TAP_COEF_W-1];
+      if (afl_fp16_pkg::fp16_is_nan(word[14:0])) begin
+        result.special.nan = 1'b1;
+      end else if (afl_fp16_pkg::fp16_is_inf(word[14:0])) begin
+        result.special.pos_inf = word[15] == coef[TAP_COEF_W-1];
+        result.special.neg_inf = word[15] != coef[TAP_COEF_W-1];
       end else begin
         result.exponent = fp16_exponent(word);
       end

@@ -7,6 +7,8 @@ module afl_unpack_fmt
   import afl_pkg::*;
   import afl_src_pkg::*;
   import afl_cups_pkg::*;
+  import afl_fp16_pkg::fp16_is_inf;
+  import afl_fp16_pkg::fp16_is_nan;
 (
     input logic           clk,
     input logic           rst_n,
@@ -43,21 +45,17 @@ module afl_unpack_fmt
   endfunction
 
   // FP16 special values
-  function automatic logic fp16_inf(input logic [FP16_W-2:0] value);
-    return value[14:10] == 5'h1F && value[9:0] == '0;
-  endfunction
-
-  function automatic logic fp16_nan(input logic [FP16_W-2:0] value);
-    return value[14:10] == 5'h1F && value[9:0] != '0;
-  endfunction
-
   function automatic logic [FP16_W-1:0] fp16_special(input logic [FP16_W-1:0] value,
                                                      input afl_fp16_mode_e mode);
-    if (mode == FP16_SET_ZERO && (fp16_inf(value[FP16_W-2:0]) || fp16_nan(value[FP16_W-2:0]))) begin
+    logic nan;
+    logic infinity;
+    nan = fp16_is_nan(value[FP16_W-2:0]);
+    infinity = fp16_is_inf(value[FP16_W-2:0]);
+    if (mode == FP16_SET_ZERO && (infinity || nan)) begin
       return '0;
-    end else if (mode == FP16_CLIP && fp16_nan(value[FP16_W-2:0])) begin
+    end else if (mode == FP16_CLIP && nan) begin
       return '0;
-    end else if (mode == FP16_CLIP && fp16_inf(value[FP16_W-2:0])) begin
+    end else if (mode == FP16_CLIP && infinity) begin
       return value[15] ? Fp16NegMax : Fp16Max;
     end
     return value;
@@ -206,9 +204,9 @@ module afl_unpack_fmt
             logic [FP16_W-1:0] value;
             value = bytes[FP16_W*comp+:FP16_W];
             pixel[index][comp] = fp16_special(value, fp16_mode);
-            pixel_warn[index].nan |= fp16_nan(value[FP16_W-2:0]);
-            pixel_warn[index].pos_inf |= fp16_inf(value[FP16_W-2:0]) && !value[15];
-            pixel_warn[index].neg_inf |= fp16_inf(value[FP16_W-2:0]) && value[15];
+            pixel_warn[index].nan |= fp16_is_nan(value[FP16_W-2:0]);
+            pixel_warn[index].pos_inf |= fp16_is_inf(value[FP16_W-2:0]) && !value[15];
+            pixel_warn[index].neg_inf |= fp16_is_inf(value[FP16_W-2:0]) && value[15];
           end
         end
         default: begin

@@ -3,6 +3,7 @@ rtl/pkg/afl_pkg.sv
 rtl/if/afl_cfg_if.sv
 rtl/if/afl_stream_if.sv
 rtl/if/afl_status_if.sv
+rtl/common/fp16/afl_fp16_pkg.sv
 rtl/geom/afl_src_pkg.sv
 rtl/unpack/afl_cups_pkg.sv
 rtl/cache/afl_cache_pkg.sv
