@@ -30,6 +30,7 @@ module afl_geom_mesh
 );
 
   localparam int unsigned PointW = 32;
+  localparam int unsigned PointIndexW = $clog2(2 * AXI_DW / PointW);
 
   localparam int unsigned BankDepth = MESH_SLOTS / 2 * (MESH_ROW_WORDS / 2 + 1);
   localparam int unsigned DiffW = PointW + 1;
@@ -88,13 +89,19 @@ module afl_geom_mesh
   slot_t lower;
   logic take_mesh;
 
+  // Padded to every slot number, so that a read past the last slot gives
+  // "not ready" rather than an undefined value. Slot numbers never get there,
+  // but a proof against the netlist needs the value defined.
+  logic [2**MESH_SLOT_W-1:0] ready_padded;
+
+  assign ready_padded = (2 ** MESH_SLOT_W)'(slot_ready);
   assign offset = query_row.index - plan.first_row;
   assign advance = !fresh_q && offset != offset_q;
   assign upper = fresh_q ? plan.base : advance ? next_slot(current_q) : current_q;
   assign lower = next_slot(upper);
   // A row at weight zero needs no lower row, which spacing 1 never reads
   assign open = !query_mesh ||
-      (plan_valid && slot_ready[upper] && (slot_ready[lower] || query_row.weight == '0));
+      (plan_valid && ready_padded[upper] && (ready_padded[lower] || query_row.weight == '0));
   assign take_mesh = take && query_mesh;
   assign plan_ready = take_mesh && query_pass_end;
 
@@ -229,13 +236,14 @@ module afl_geom_mesh
       step_3 <= step_2;
       for (int lane = 0; lane < PPC; lane++) begin
         for (int axis = 0; axis < 2; axis++) begin
-          int unsigned left;
-          int unsigned right;
+          logic [PointIndexW-1:0] left;
+          logic [PointIndexW-1:0] right;
           point_t p00;
           point_t p10;
           point_t p01;
           point_t p11;
-          left  = 2 * int'(step_2.lane[lane].column) + axis;
+          // Lane columns stop at 6, so the right points stay inside the two words
+          left  = PointIndexW'({step_2.lane[lane].column, 1'(axis)});
           // Points at weight zero may not have been read, so the near ones stand in
           right = step_2.lane[lane].weight == '0 ? left : left + 2;
           p00   = rows_2[0][PointW*left+:PointW];

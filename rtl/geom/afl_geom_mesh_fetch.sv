@@ -305,6 +305,8 @@ module afl_geom_mesh_fetch
 
   slot_t resp_slot;
   word_t resp_word;
+  word_t resp_received;
+  word_t resp_expected;
 
   assign resp_slot = tag_slot_q[resp_tag_q];
   assign resp_word = tag_word_q[resp_tag_q];
@@ -313,6 +315,17 @@ module afl_geom_mesh_fetch
   assign wr_addr = MESH_BANK_ADDR_W'(resp_slot >> 1) * MESH_BANK_ADDR_W'(MESH_ROW_WORDS / 2 + 1) +
       MESH_BANK_ADDR_W'(resp_word >> 1);
   assign wr_data = resp_data_q;
+
+  // Read through copies padded to every slot number, so that a slot past the
+  // last reads 0 rather than an undefined value. Slot numbers never get there,
+  // but a proof against the netlist needs the value defined.
+  word_t [2**MESH_SLOT_W-1:0] received_padded;
+  word_t [2**MESH_SLOT_W-1:0] expected_padded;
+
+  assign received_padded = (2 ** MESH_SLOT_W * WordW)'(received_q);
+  assign expected_padded = (2 ** MESH_SLOT_W * WordW)'(expected_q);
+  assign resp_received   = received_padded[resp_slot];
+  assign resp_expected   = expected_padded[resp_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -330,7 +343,7 @@ module afl_geom_mesh_fetch
         tag_busy_q[resp_tag_q] <= 1'b0;
       end
       ready_q <= ready_q & ~slot_release;
-      if (resp_valid_q && received_q[resp_slot] + 1'b1 == expected_q[resp_slot]) begin
+      if (resp_valid_q && resp_received + 1'b1 == resp_expected) begin
         ready_q[resp_slot] <= 1'b1;
       end
     end
@@ -343,7 +356,7 @@ module afl_geom_mesh_fetch
     end
     if (resp_valid_q) begin
       tag_word_q[resp_tag_q] <= resp_word + 1'b1;
-      received_q[resp_slot]  <= received_q[resp_slot] + 1'b1;
+      received_q[resp_slot]  <= resp_received + 1'b1;
     end
     if (allocate) begin
       expected_q[tail_q] <= words_q;
