@@ -45,10 +45,6 @@ module afl_geom_mesh
   typedef logic [MESH_SLOT_W-1:0] slot_t;
   typedef logic signed [PointW-1:0] point_t;
 
-  function automatic slot_t next_slot(input slot_t slot);
-    return slot == slot_t'(MESH_SLOTS - 1) ? '0 : slot + 1'b1;
-  endfunction
-
   // Point reads
   logic plan_valid;
   logic plan_ready;
@@ -97,8 +93,8 @@ module afl_geom_mesh
   assign ready_padded = (2 ** MESH_SLOT_W)'(slot_ready);
   assign offset = query_row.index - plan.first_row;
   assign advance = !fresh_q && offset != offset_q;
-  assign upper = fresh_q ? plan.base : advance ? next_slot(current_q) : current_q;
-  assign lower = next_slot(upper);
+  assign upper = fresh_q ? plan.base : advance ? mesh_next_slot(current_q) : current_q;
+  assign lower = mesh_next_slot(upper);
   // A row at weight zero needs no lower row, which spacing 1 never reads
   assign open = !query_mesh ||
       (plan_valid && ready_padded[upper] && (ready_padded[lower] || query_row.weight == '0));
@@ -132,20 +128,19 @@ module afl_geom_mesh
   end
 
   // Four banks, {row slot parity, word parity}
-  logic [4:0] word;
+  logic [MESH_WORD_W-1:0] word;
   logic [3:0][MESH_BANK_ADDR_W-1:0] rd_addr;
   logic [3:0][AXI_DW-1:0] rd_data;
 
-  assign word = 5'((query_column[0].index >> 2) - plan.first_word);
+  assign word = MESH_WORD_W'((query_column[0].index >> 2) - plan.first_word);
 
   always_comb begin
     for (int bank = 0; bank < 4; bank++) begin
       slot_t slot;
-      logic [4:0] bank_word;
+      logic [MESH_WORD_W-1:0] bank_word;
       slot = upper[0] == bank[1] ? upper : lower;
       bank_word = word[0] == bank[0] ? word : word + 1'b1;
-      rd_addr[bank] = MESH_BANK_ADDR_W'(slot >> 1) * MESH_BANK_ADDR_W'(MESH_ROW_WORDS / 2 + 1) +
-          MESH_BANK_ADDR_W'(bank_word >> 1);
+      rd_addr[bank] = mesh_bank_addr(slot, bank_word);
     end
   end
 

@@ -32,7 +32,6 @@ module afl_geom_mesh_fetch
 );
 
   localparam int unsigned Tags = 2 ** RD_TAG_W;
-  localparam int unsigned WordW = $clog2(MESH_ROW_WORDS + 1);
   localparam int unsigned BurstWords = MAX_BURST_BYTES / WORD_BYTES;
   localparam int unsigned PlanDepth = 8;
   localparam int unsigned PassDepth = 4;
@@ -40,11 +39,7 @@ module afl_geom_mesh_fetch
   localparam int unsigned RowsW = MESH_INDEX_W + 1;
 
   typedef logic [MESH_SLOT_W-1:0] slot_t;
-  typedef logic [WordW-1:0] word_t;
-
-  function automatic slot_t next_slot(input slot_t slot);
-    return slot == slot_t'(MESH_SLOTS - 1) ? '0 : slot + 1'b1;
-  endfunction
+  typedef logic [MESH_WORD_W-1:0] word_t;
 
   // Mesh passes waiting
   logic queued_valid;
@@ -236,7 +231,7 @@ module afl_geom_mesh_fetch
       used_q <= '0;
     end else begin
       if (allocate) begin
-        tail_q <= next_slot(tail_q);
+        tail_q <= mesh_next_slot(tail_q);
       end
       used_q <= used_q + (MESH_SLOT_W + 1)'(allocate) - released;
     end
@@ -312,8 +307,7 @@ module afl_geom_mesh_fetch
   assign resp_word = tag_word_q[resp_tag_q];
   assign wr_en = resp_valid_q;
   assign wr_bank = {resp_slot[0], resp_word[0]};
-  assign wr_addr = MESH_BANK_ADDR_W'(resp_slot >> 1) * MESH_BANK_ADDR_W'(MESH_ROW_WORDS / 2 + 1) +
-      MESH_BANK_ADDR_W'(resp_word >> 1);
+  assign wr_addr = mesh_bank_addr(resp_slot, resp_word);
   assign wr_data = resp_data_q;
 
   // Read through copies padded to every slot number, so that a slot past the
@@ -322,8 +316,8 @@ module afl_geom_mesh_fetch
   word_t [2**MESH_SLOT_W-1:0] received_padded;
   word_t [2**MESH_SLOT_W-1:0] expected_padded;
 
-  assign received_padded = (2 ** MESH_SLOT_W * WordW)'(received_q);
-  assign expected_padded = (2 ** MESH_SLOT_W * WordW)'(expected_q);
+  assign received_padded = (2 ** MESH_SLOT_W * MESH_WORD_W)'(received_q);
+  assign expected_padded = (2 ** MESH_SLOT_W * MESH_WORD_W)'(expected_q);
   assign resp_received   = received_padded[resp_slot];
   assign resp_expected   = expected_padded[resp_slot];
 

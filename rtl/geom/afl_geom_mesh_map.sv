@@ -59,7 +59,6 @@ module afl_geom_mesh_map
 
   // Stage 1: the slot's regions and the offsets, which lie inside the rectangle
 
-
   axis_cfg_t [1:0] axis_1;
   size_t [COLUMNS-1:0] offset_x_1;
   size_t [ROWS-1:0] offset_y_1;

@@ -17,9 +17,24 @@ package afl_geom_pkg;
   localparam int unsigned MESH_MAP_LATENCY = 6;
   localparam int unsigned MESH_LATENCY = 10;
 
+  localparam int unsigned MESH_WORD_W = $clog2(MESH_ROW_WORDS + 1);
   localparam int unsigned MESH_BANK_ADDR_W = $clog2(MESH_SLOTS / 2 * (MESH_ROW_WORDS / 2 + 1));
 
   typedef logic [MESH_INDEX_W-1:0] afl_mesh_index_t;
+  typedef logic [MESH_SLOT_W-1:0] afl_mesh_slot_t;
+
+  // Row slots are taken in turn
+  function automatic afl_mesh_slot_t mesh_next_slot(input afl_mesh_slot_t slot);
+    return slot == afl_mesh_slot_t'(MESH_SLOTS - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  // Point buffer address of a word of a row slot, in the bank of the slot's
+  // and the word's parity
+  function automatic logic [MESH_BANK_ADDR_W-1:0] mesh_bank_addr(
+      input afl_mesh_slot_t slot, input logic [MESH_WORD_W-1:0] word);
+    return MESH_BANK_ADDR_W'(slot >> 1) * MESH_BANK_ADDR_W'(MESH_ROW_WORDS / 2 + 1) +
+        MESH_BANK_ADDR_W'(word >> 1);
+  endfunction
 
   // Rows of one mesh pass in the point buffer
   typedef struct packed {
