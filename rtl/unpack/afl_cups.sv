@@ -66,7 +66,7 @@ module afl_cups
   logic [CUPS_ROWS-1:0][3:0] step_row;
   logic last_step;
   token_t issue;
-  token_t [Latency:0] token_q;
+  token_t done;
   logic [Latency:0] token_valid_q;
   logic engines_busy;
   logic issue_go;
@@ -180,36 +180,15 @@ module afl_cups
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (enable) begin
-      token_q[0].last <= issue.last;
-      token_q[0].row_valid <= issue.row_valid;
-      token_q[0].row <= issue.row;
-      token_q[0].row_first <= issue.row_first;
-      token_q[0].row_last <= issue.row_last;
-      token_q[0].unit_range <= issue.unit_range;
-      token_q[0].clamp_8b <= issue.clamp_8b;
-      token_q[0].luma <= issue.luma;
-      token_q[0].nofetch <= issue.nofetch;
-      token_q[0].slot <= issue.slot;
-      token_q[0].plane <= issue.plane;
-      token_q[0].rec <= issue.rec;
-      for (int i = 1; i <= Latency; i++) begin
-        token_q[i].last <= token_q[i-1].last;
-        token_q[i].row_valid <= token_q[i-1].row_valid;
-        token_q[i].row <= token_q[i-1].row;
-        token_q[i].row_first <= token_q[i-1].row_first;
-        token_q[i].row_last <= token_q[i-1].row_last;
-        token_q[i].unit_range <= token_q[i-1].unit_range;
-        token_q[i].clamp_8b <= token_q[i-1].clamp_8b;
-        token_q[i].luma <= token_q[i-1].luma;
-        token_q[i].nofetch <= token_q[i-1].nofetch;
-        token_q[i].slot <= token_q[i-1].slot;
-        token_q[i].plane <= token_q[i-1].plane;
-        token_q[i].rec <= token_q[i-1].rec;
-      end
-    end
-  end
+  afl_delay #(
+      .WIDTH($bits(token_t)),
+      .DEPTH(Latency + 1)
+  ) u_token (
+      .clk     (clk),
+      .enable  (enable),
+      .in_data (issue),
+      .out_data(done)
+  );
 
   // Row engines
   afl_comp_t [CUPS_ROWS-1:0][1:0][FP_COLS-1:0] chroma;
@@ -227,12 +206,10 @@ module afl_cups
   end
 
   // Rows of the footprint, kept until its last step is in
-  token_t done;
   logic done_valid;
   afl_comp_t [FP_ROWS-1:0][1:0][FP_COLS-1:0] rows_q;
   afl_comp_t [FP_ROWS-1:0][1:0][FP_COLS-1:0] rows;
 
-  assign done = token_q[Latency];
   assign done_valid = token_valid_q[Latency];
 
   always_comb begin
@@ -259,9 +236,7 @@ module afl_cups
     assembled.rec = done.rec;
     for (int r = 0; r < FP_ROWS && !done.nofetch; r++) begin
       logic [2:0] source;
-      source = 3'(r);
-      if (source < done.row_first) source = done.row_first;
-      if (source > done.row_last) source = done.row_last;
+      source = held_index(3'(r), done.row_first, done.row_last);
       for (int c = 0; c < FP_COLS; c++) begin
         afl_comp_t luma;
         afl_comp_t cb;

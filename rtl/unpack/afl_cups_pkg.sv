@@ -258,6 +258,14 @@ package afl_cups_pkg;
     return 3'd2;
   endfunction
 
+  // Footprint column or row held to those inside the clamp box
+  function automatic logic [2:0] held_index(input logic [2:0] index, input logic [2:0] first,
+                                            input logic [2:0] last);
+    logic [2:0] held;
+    held = index < first ? first : index;
+    return held > last ? last : held;
+  endfunction
+
   // Clamp and 8-bit rounding of an upsampled or luma code
   function automatic logic signed [SRC_COMP_W-1:0] out_clamp(input logic signed [31:0] value,
                                                              input logic unit_range);

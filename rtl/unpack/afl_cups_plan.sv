@@ -35,7 +35,7 @@ module afl_cups_plan
     return value;
   endfunction
 
-  // Taps stay held the chroma box and the window
+  // Taps stay inside the chroma box and the window
   always_comb begin
     col_low  = afl_cups_pos_t'(box.col_low);
     col_high = afl_cups_pos_t'(box.col_high);
@@ -60,9 +60,7 @@ module afl_cups_plan
   always_comb begin
     for (int c = 0; c < FP_COLS; c++) begin
       logic [2:0] held;
-      held = 3'(c);
-      if (held < side.col_first) held = side.col_first;
-      if (held > side.col_last) held = side.col_last;
+      held = held_index(3'(c), side.col_first, side.col_last);
       col_axis[c] = axis_taps(
         afl_cups_pos_t'(side.luma_x) + afl_cups_pos_t'(held),
         fmt.sub_x,
@@ -87,9 +85,7 @@ module afl_cups_plan
   always_comb begin
     for (int r = 0; r < FP_ROWS; r++) begin
       logic [2:0] held;
-      held = 3'(r);
-      if (held < side.row_first) held = side.row_first;
-      if (held > side.row_last) held = side.row_last;
+      held = held_index(3'(r), side.row_first, side.row_last);
       row_axis[r] = axis_taps(
         afl_cups_pos_t'(side.luma_y) + afl_cups_pos_t'(held),
         fmt.sub_y,
