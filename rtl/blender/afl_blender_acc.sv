@@ -78,23 +78,27 @@ module afl_blender_acc (
   // Read addresses per RAM lane. Lane j of a row quad holds the pixel
   // (j - x - y) mod PPC to the right of the quad's first pixel, and lane j of
   // a column quad the pixel (j - x) mod PPC rows below its top.
-  addr_t [PPC-1:0] blend_addr;
-  addr_t [PPC-1:0] drain_addr;
+  typedef addr_t [PPC-1:0] lane_addr_t;
+
+  function automatic lane_addr_t row_quad_addr(input local_x_t x, input local_y_t y,
+                                               input lane_t rotate);
+    lane_addr_t addr;
+    for (int j = 0; j < PPC; j++) begin
+      lane_t offset;
+      offset  = lane_t'(j) - rotate;
+      addr[j] = {y, quad_t'(local_x_t'(x + local_x_t'(offset)) >> PPC_W)};
+    end
+    return addr;
+  endfunction
+
+  lane_addr_t blend_addr;
+  lane_addr_t drain_addr;
   lane_t blend_rotate;
   lane_t drain_rotate;
 
   assign blend_rotate = lane_t'(blend_rd_x) + lane_t'(blend_rd_y);
   assign drain_rotate = drain_rd_column ? lane_t'(drain_rd_x) : lane_t'(drain_rd_y);
-
-  always_comb begin
-    for (int j = 0; j < PPC; j++) begin
-      lane_t offset;
-      quad_t quad;
-      offset = lane_t'(j) - blend_rotate;
-      quad = quad_t'(local_x_t'(blend_rd_x + local_x_t'(offset)) >> PPC_W);
-      blend_addr[j] = {blend_rd_y, quad};
-    end
-  end
+  assign blend_addr   = row_quad_addr(blend_rd_x, blend_rd_y, blend_rotate);
 
   always_comb begin
     for (int j = 0; j < PPC; j++) begin
@@ -112,19 +116,10 @@ module afl_blender_acc (
 
   // Writes, quad lane (j - x - y) mod PPC to RAM lane j
   lane_t write_rotate;
-  addr_t [PPC-1:0] write_addr;
+  lane_addr_t write_addr;
 
   assign write_rotate = lane_t'(blend_wr_x) + lane_t'(blend_wr_y);
-
-  always_comb begin
-    for (int j = 0; j < PPC; j++) begin
-      lane_t offset;
-      quad_t quad;
-      offset = lane_t'(j) - write_rotate;
-      quad = quad_t'(local_x_t'(blend_wr_x + local_x_t'(offset)) >> PPC_W);
-      write_addr[j] = {blend_wr_y, quad};
-    end
-  end
+  assign write_addr   = row_quad_addr(blend_wr_x, blend_wr_y, write_rotate);
 
   // Lane RAMs
   logic [ACC_BUFFERS-1:0][PPC-1:0][WordWidth-1:0] rd_data;
