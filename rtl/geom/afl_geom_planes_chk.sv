@@ -48,6 +48,7 @@ module afl_geom_planes_chk
 
   logic in_take;
   logic out_luma;
+  tag_t out_tag;
   tag_t tags_q[Depth];
   logic [PtrW-1:0] head_q;
   logic [PtrW-1:0] tail_q;
@@ -55,6 +56,7 @@ module afl_geom_planes_chk
 
   assign in_take  = in_valid && in_ready;
   assign out_luma = out_valid && out_ready && out_req.plane == '0;
+  assign out_tag  = '{out_req.slot, out_req.rec};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,9 +75,7 @@ module afl_geom_planes_chk
 
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_luma |-> count_q != 0 && tags_q[head_q] ==
-  '{out_req.slot, out_req.rec}
-  );
+      out_luma |-> count_q != 0 && tags_q[head_q] == out_tag);
 
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_take |-> count_q < (PtrW + 1)'(Depth));
