@@ -27,6 +27,8 @@ module afl_in_color (
   } side_t;
 
   localparam int unsigned SideW = $bits(side_t);
+  // Index of the per-slot arrays; the configuration check keeps slots below NUM_SLOTS
+  localparam int unsigned SlotIndexW = $clog2(NUM_SLOTS);
   localparam int unsigned Segments = 10;
   localparam int unsigned SetLead = 6;  // LUT lane clocks from input to RAM address
 
@@ -334,21 +336,17 @@ module afl_in_color (
   assign seg_cfg_domain_eotf = cfg.cfg.slot[pre_side[SEG_DOMAIN].quad.slot].ctrl.eotf_en;
   assign pre_rgb_en = cfg.cfg.slot[pre_side[SEG_RGB].quad.slot].ctrl.bitp_csc1_en;
 
-  // LMS to RGB noise thresholds of every slot number, as FP16 magnitudes
-  logic [14:0] rgb_threshold_q[2**SLOT_W];
+  // LMS to RGB noise thresholds of every slot, as FP16 magnitudes
+  logic [NUM_SLOTS-1:0][14:0] rgb_threshold_q;
   logic [14:0] pre_rgb_threshold;
 
-  for (genvar s = 0; s < 2 ** SLOT_W; s++) begin : g_threshold
-    if (s < NUM_SLOTS) begin : g_slot
-      always_ff @(posedge clk) begin
-        rgb_threshold_q[s] <= noise_threshold_fp16(cfg.cfg.slot[s].bitp.noise_threshold);
-      end
-    end else begin : g_none
-      assign rgb_threshold_q[s] = '0;
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      rgb_threshold_q[s] <= noise_threshold_fp16(cfg.cfg.slot[s].bitp.noise_threshold);
     end
   end
 
-  assign pre_rgb_threshold = rgb_threshold_q[pre_side[SEG_RGB].quad.slot];
+  assign pre_rgb_threshold = rgb_threshold_q[pre_side[SEG_RGB].quad.slot[SlotIndexW-1:0]];
 
   logic [PPC-1:0][2:0][31:0] lms_raw;
   logic [PPC-1:0][2:0][31:0] rgb_raw;
@@ -389,7 +387,7 @@ module afl_in_color (
           .en       (advance),
           .in_value (seg_value[SEG_EOTF][lane][c]),
           .set      (eotf_set),
-          .header   (eotf_header[seg_side[SEG_EOTF].quad.slot][c]),
+          .header   (eotf_header[seg_side[SEG_EOTF].quad.slot[SlotIndexW-1:0]][c]),
           .rd_addr  (eotf_rd_addr[lane][c]),
           .rd_data  (eotf_rd_data[lane][c]),
           .end_entry(eotf_end_entry[lane][c]),
@@ -512,8 +510,8 @@ module afl_in_color (
         .en         (advance),
         .enable     (1'b1),
         .tone       (seg_cfg[SEG_TONE].tm),
-        .gap_inverse(gap_inverse[seg_side[SEG_TONE].quad.slot]),
-        .header     (tone_header[seg_side[SEG_TONE].quad.slot]),
+        .gap_inverse(gap_inverse[seg_side[SEG_TONE].quad.slot[SlotIndexW-1:0]]),
+        .header     (tone_header[seg_side[SEG_TONE].quad.slot[SlotIndexW-1:0]]),
         .in_value   (tone_in),
         .rd_addr    (tone_rd_addr[lane]),
         .rd_data    (tone_rd_data[lane]),
