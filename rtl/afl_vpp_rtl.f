@@ -104,7 +104,6 @@ rtl/out_color/afl_out_addr.sv
 rtl/out_color/afl_out_chroma.sv
 rtl/out_color/afl_out_clamp.sv
 rtl/out_color/afl_out_color.sv
-rtl/out_color/afl_out_delay.sv
 rtl/out_color/afl_out_emit.sv
 rtl/out_color/afl_out_ocsc0.sv
 rtl/out_color/afl_out_ocsc1.sv

@@ -13,7 +13,6 @@ module afl_in_color_delay #(
 );
 
   logic [LATENCY-1:0] valid_q;
-  logic [  WIDTH-1:0] data_q  [LATENCY];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -26,16 +25,16 @@ module afl_in_color_delay #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      data_q[0] <= in_data;
-      for (int s = 1; s < LATENCY; s++) begin
-        data_q[s] <= data_q[s-1];
-      end
-    end
-  end
+  afl_delay #(
+      .WIDTH(WIDTH),
+      .DEPTH(LATENCY)
+  ) u_data (
+      .clk     (clk),
+      .enable  (en),
+      .in_data (in_data),
+      .out_data(out_data)
+  );
 
   assign out_valid = valid_q[LATENCY-1];
-  assign out_data  = data_q[LATENCY-1];
 
 endmodule

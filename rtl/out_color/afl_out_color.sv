@@ -180,22 +180,22 @@ module afl_out_color
     end
   end
 
-  afl_out_delay #(
-      .WIDTH ($bits(afl_out_rgb_t)),
-      .STAGES(OETF_LATENCY + OCSC1_LATENCY)
+  afl_delay #(
+      .WIDTH($bits(afl_out_rgb_t)),
+      .DEPTH(OETF_LATENCY + OCSC1_LATENCY)
   ) u_ocsc0_align (
       .clk     (clk),
-      .en      (en),
+      .enable  (en),
       .in_data (ocsc0_rgb),
       .out_data(ocsc0_rgb_aligned)
   );
 
-  afl_out_delay #(
-      .WIDTH ($bits(afl_out_rgb_t)),
-      .STAGES(OCSC1_LATENCY)
+  afl_delay #(
+      .WIDTH($bits(afl_out_rgb_t)),
+      .DEPTH(OCSC1_LATENCY)
   ) u_oetf_align (
       .clk     (clk),
-      .en      (en),
+      .enable  (en),
       .in_data (oetf_rgb),
       .out_data(oetf_rgb_aligned)
   );
@@ -286,12 +286,12 @@ module afl_out_color
     oetf_item.pos.x[DITHER_COORD_W-1:0], oetf_item.pos.y[DITHER_COORD_W-1:0], oetf_item.pos.column
   };
 
-  afl_out_delay #(
-      .WIDTH (2 * DITHER_COORD_W + 1),
-      .STAGES(DitherDelay)
+  afl_delay #(
+      .WIDTH(2 * DITHER_COORD_W + 1),
+      .DEPTH(DitherDelay)
   ) u_dither_align (
       .clk     (clk),
-      .en      (en),
+      .enable  (en),
       .in_data (dither_position),
       .out_data({dither_x, dither_y, dither_column})
   );
@@ -365,12 +365,12 @@ module afl_out_color
     end
   end
 
-  afl_out_delay #(
-      .WIDTH ($bits(place)),
-      .STAGES(QUANT_LATENCY)
+  afl_delay #(
+      .WIDTH($bits(place)),
+      .DEPTH(QUANT_LATENCY)
   ) u_place_align (
       .clk     (clk),
-      .en      (en),
+      .enable  (en),
       .in_data (place),
       .out_data(place_q)
   );
@@ -447,12 +447,12 @@ module afl_out_color
   logic run;
   logic reverse;
 
-  afl_out_delay #(
-      .WIDTH (2 * COORD_W + 1),
-      .STAGES(CHROMA_LATENCY)
+  afl_delay #(
+      .WIDTH(2 * COORD_W + 1),
+      .DEPTH(CHROMA_LATENCY)
   ) u_addr_align (
       .clk     (clk),
-      .en      (en),
+      .enable  (en),
       .in_data ({hub_q.pos.x, hub_q.pos.y, hub_q.pos.column}),
       .out_data({addr_x, addr_y, addr_column})
   );

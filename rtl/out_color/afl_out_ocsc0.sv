@@ -43,12 +43,12 @@ module afl_out_ocsc0
     );
   end
 
-  afl_out_delay #(
-      .WIDTH ($bits(afl_drain_t) + 2),
-      .STAGES(MAT_FLOAT_LATENCY)
+  afl_delay #(
+      .WIDTH($bits(afl_drain_t) + 2),
+      .DEPTH(MAT_FLOAT_LATENCY)
   ) u_item (
       .clk     (clk),
-      .en      (en),
+      .enable  (en),
       .in_data ({in_item, enable, in_valid}),
       .out_data({item_q, enable_q, valid_q})
   );

@@ -31,12 +31,12 @@ module afl_out_ocsc1
     );
   end
 
-  afl_out_delay #(
-      .WIDTH ($bits(afl_drain_t) + 1),
-      .STAGES(MAT_FIXED_LATENCY)
+  afl_delay #(
+      .WIDTH($bits(afl_drain_t) + 1),
+      .DEPTH(MAT_FIXED_LATENCY)
   ) u_item (
       .clk     (clk),
-      .en      (en),
+      .enable  (en),
       .in_data ({in_item, enable}),
       .out_data({item_q, enable_q})
   );

@@ -97,12 +97,12 @@ module afl_out_oetf
   afl_drain_t item_q;
   logic enable_q;
 
-  afl_out_delay #(
-      .WIDTH ($bits(afl_drain_t) + 1),
-      .STAGES(OETF_LATENCY - 1)
+  afl_delay #(
+      .WIDTH($bits(afl_drain_t) + 1),
+      .DEPTH(OETF_LATENCY - 1)
   ) u_item (
       .clk     (clk),
-      .en      (en),
+      .enable  (en),
       .in_data ({in_item, enable}),
       .out_data({item_q, enable_q})
   );

@@ -8,6 +8,7 @@ rtl/if/afl_rd_client_if.sv
 rtl/if/afl_tbl_wr_if.sv
 rtl/if/afl_status_if.sv
 rtl/common/afl_skid.sv
+rtl/common/afl_delay.sv
 rtl/common/afl_ram_pkg.sv
 rtl/common/afl_ram_1r1w.sv
 rtl/common/macros/afl_macro_1r1w_model.sv
@@ -25,7 +26,6 @@ rtl/common/color/afl_lut_table.sv
 rtl/common/fp16/afl_fp16_class.sv
 rtl/common/fp16/afl_fp16_from_u1p16.sv
 rtl/out_color/afl_out_pkg.sv
-rtl/out_color/afl_out_delay.sv
 rtl/out_color/afl_out_ocsc0.sv
 rtl/out_color/afl_out_oetf.sv
 rtl/out_color/afl_out_ocsc1.sv
