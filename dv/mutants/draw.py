@@ -6,8 +6,9 @@ control logic and from datapath logic (half of all rows are control); each line 
 fixed list that applies to it. The result is appended to dv/mutants/table.txt,
 which is committed before any run; rows already there are kept as they are.
 
-Usage: draw.py UNIT CONTROL DATA TEST   (line counts of each kind; TEST is the run id
-regex of dv/run_tests.py that must catch the fault)
+Usage: draw.py [--seed FILE] UNIT CONTROL DATA TEST   (line counts of each kind; TEST is
+the run id regex of dv/run_tests.py that must catch the fault; FILE is the random source
+for shuf, seed.txt unless given)
 """
 
 import os
@@ -40,7 +41,7 @@ CONTROL_WORDS = re.compile(r"\b(if|valid|ready|state|count|credit|busy|idle|done
                            r"first|stop|start|grant|req|pending|outstanding|err)\w*", re.I)
 
 
-def candidate_lines(unit):
+def candidate_lines(unit, taken=frozenset()):
     folder = os.path.join(ROOT, "rtl", unit)
     rows = []
     for name in sorted(os.listdir(folder)):
@@ -50,6 +51,8 @@ def candidate_lines(unit):
         with open(path) as f:
             for number, text in enumerate(f, 1):
                 code = text.split("//", 1)[0]
+                if (os.path.relpath(path, ROOT), text.strip()) in taken:
+                    continue
                 if not code.strip() or re.match(r"\s*(logic|localparam|parameter|typedef|import|input|output|module|end|assert|cover|property)", code):
                     continue
                 for op, pattern, repl in OPERATORS:
@@ -60,21 +63,38 @@ def candidate_lines(unit):
     return rows
 
 
-def shuf(lines, count):
+def shuf(lines, count, seed_file):
     if not lines or count <= 0:
         return []
-    proc = subprocess.run(["shuf", "-n", str(count), "--random-source=" + SEED_FILE],
+    proc = subprocess.run(["shuf", "-n", str(count), "--random-source=" + seed_file],
                           input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
     return [l for l in proc.stdout.splitlines() if l]
 
 
+def table_lines():
+    """File and old text of every row already drawn, so a later draw adds only new lines."""
+    taken = set()
+    if os.path.isfile(TABLE):
+        with open(TABLE) as f:
+            for line in f:
+                if line.strip() and not line.startswith("#"):
+                    fields = line.rstrip("\n").split("\t")
+                    taken.add((fields[1], fields[5]))
+    return taken
+
+
 def main():
-    unit, control_count, data_count, test = sys.argv[1], int(sys.argv[2]), int(sys.argv[3]), sys.argv[4]
-    rows = candidate_lines(unit)
+    args = sys.argv[1:]
+    seed_file = SEED_FILE
+    if args[:1] == ["--seed"]:
+        seed_file = os.path.abspath(args[1])
+        args = args[2:]
+    unit, control_count, data_count, test = args[0], int(args[1]), int(args[2]), args[3]
+    rows = candidate_lines(unit, table_lines())
     keyed = {"%s:%d" % (r[0], r[1]): r for r in rows}
     control = [k for k, r in keyed.items() if r[6] == "control"]
     data = [k for k, r in keyed.items() if r[6] == "data"]
-    picks = shuf(control, control_count) + shuf(data, data_count)
+    picks = shuf(control, control_count, seed_file) + shuf(data, data_count, seed_file)
     # New rows number on from the highest id, because rows whose line is gone leave the table
     existing = 0
     if os.path.isfile(TABLE):
