@@ -45,8 +45,10 @@ clean:
 	rm -rf build
 
 # Deliberate one-line faults of dv/mutants/table.txt, each on a copy, against its test
+# (ROWS=regex selects rows by id)
+ROWS ?=
 mutants: | build
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py '$(ROWS)'
 
 # Synthesis at the slow corner of ASAP7, the large build unit by unit behind
 # the wrappers in syn/ and the small build whole (unit "top")
