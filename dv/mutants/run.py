@@ -17,7 +17,8 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 OUT = os.path.join(ROOT, "build", "mutants")
-COPY = ["rtl", "dv", "sw", "tools", "Makefile"]
+# doc/ goes along because the testbenches read the default filter tables from the specification
+COPY = ["rtl", "dv", "sw", "tools", "doc", "Makefile"]
 
 
 def rows():
@@ -67,6 +68,8 @@ def run_row(row):
     body = "".join(log_ends(l) for l in logs)
     if re.search(r"syntax error|error: (there is no|unknown|cannot)|%Error-|Error: .*compil", body):
         return row, "NO BUILD"
+    if re.search(r"cannot open ", body):
+        return row, "TEST NOT RUN"
     return row, "KILLED"
 
 
