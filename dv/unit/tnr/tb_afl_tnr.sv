@@ -755,6 +755,9 @@ module tb_afl_tnr;
     run_config(150, 70, 3);
     run_config(64, 96, 2);
     run_config(37, 40, 2);
+
+    // Tile columns past x = 32767, which need the top coordinate bit
+    run_config(32808, 4, 1);
     for (int i = 3; i < configs; i++) begin
       run_config($urandom_range(8, 200), $urandom_range(8, 110), 2);
     end
