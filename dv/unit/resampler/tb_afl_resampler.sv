@@ -858,6 +858,9 @@ module tb_afl_resampler;
     cfg.surface_id = '0;
     read_defaults();
     rst_n = 1'b0;
+    // An all-ones payload with valid low under reset, which a source may hold there.
+    // A stage that leaves reset valid then shows as an extra quad.
+    comp_s.data = '1;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
