@@ -3,8 +3,9 @@
 
 A fault is killed when its test fails in the simulator (assertion, scoreboard or the
 testbench's cycle watchdog). A copy that does not build, or a wall-clock time-out,
-is not a kill. Rows of units not listed in dv/mutants/units.txt are skipped and
-said so. Usage: run.py [ROW_REGEX]
+is not a kill. A row with dv/mutants/equiv/ID.eqy is instead proved equivalent by eqy,
+and a row listed in dv/mutants/waived.txt may survive. Rows of units not listed in
+dv/mutants/units.txt are skipped and said so. Usage: run.py [ROW_REGEX]
 """
 
 import concurrent.futures as cf
@@ -14,6 +15,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 OUT = os.path.join(ROOT, "build", "mutants")
@@ -29,6 +31,23 @@ def rows():
                 yield dict(id=ident, path=path, line=int(number), kind=kind, op=op, old=old, new=new, test=test)
 
 
+def waived_rows():
+    path = os.path.join(ROOT, "dv", "mutants", "waived.txt")
+    if not os.path.isfile(path):
+        return set()
+    with open(path) as f:
+        return {l.split()[0] for l in f if l.split("#")[0].strip()}
+
+
+def prove(row, config):
+    """eqy against the product's RTL, run from the root so that the config's paths hold."""
+    folder = os.path.join(OUT, row["id"], "eqy")
+    proc = subprocess.run([os.environ.get("EQY", "eqy"), "-f", "-d", folder, config], cwd=ROOT,
+                          capture_output=True, text=True)
+    passed = proc.returncode == 0 and os.path.isfile(os.path.join(folder, "PASS"))
+    return "EQUIVALENT" if passed else "NOT PROVED"
+
+
 def enabled_units():
     path = os.path.join(ROOT, "dv", "mutants", "units.txt")
     with open(path) as f:
@@ -36,6 +55,12 @@ def enabled_units():
 
 
 def run_row(row):
+    start = time.time()
+    row, verdict = apply_and_run(row)
+    return row, verdict, time.time() - start
+
+
+def apply_and_run(row):
     work = os.path.join(OUT, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -54,6 +79,9 @@ def run_row(row):
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as f:
         f.writelines(lines)
+    config = os.path.join(ROOT, "dv", "mutants", "equiv", row["id"] + ".eqy")
+    if os.path.isfile(config):
+        return row, prove(row, config)
     env = dict(os.environ, JOBS="1")
     proc = subprocess.run([sys.executable, "dv/run_tests.py", row["test"]], cwd=work, env=env,
                           capture_output=True, text=True)
@@ -101,14 +129,22 @@ def main():
     os.makedirs(OUT, exist_ok=True)
     results = []
     with cf.ThreadPoolExecutor(max_workers=int(os.environ.get("JOBS", os.cpu_count() or 2))) as pool:
-        for row, verdict in pool.map(run_row, todo):
+        for row, verdict, seconds in pool.map(run_row, todo):
             results.append((row, verdict))
-            print("%s %-8s %-40s %s" % (row["id"], row["kind"], row["path"] + ":" + str(row["line"]), verdict), flush=True)
+            print("%s %-8s %-40s %-18s %6.1f s" % (row["id"], row["kind"], row["path"] + ":" + str(row["line"]),
+                                                  verdict, seconds), flush=True)
     for row in skipped:
         print("%s skipped: unit not yet in the mutant runs" % row["id"])
-    survived = [r for r, v in results if v != "KILLED"]
-    print("%d run, %d killed, %d not killed, %d skipped" % (len(results), len(results) - len(survived), len(survived), len(skipped)))
-    sys.exit(1 if survived else 0)
+    waived = waived_rows()
+    killed = [r for r, v in results if v == "KILLED"]
+    proved = [r for r, v in results if v == "EQUIVALENT"]
+    kept = [r for r, v in results if v == "SURVIVED" and r["id"] in waived]
+    failed = [r for r, v in results if v not in ("KILLED", "EQUIVALENT") and r not in kept]
+    for row in kept:
+        print("%s survived as waived in waived.txt" % row["id"])
+    print("%d run, %d killed, %d proved equivalent, %d waived, %d failed, %d skipped" % (
+        len(results), len(killed), len(proved), len(kept), len(failed), len(skipped)))
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":
