@@ -8,14 +8,17 @@ Test lists:
                              [verilator] [random_init] [timeout=SECONDS] [post=SCRIPT] [+plusarg ...]
                              (post: the run gets +dump_dir=DIR, then `python3 SCRIPT DIR` must pass)
   dv/known_failures.txt      ID REASON: failures listed here are reported but do not fail
+  dv/test_times.txt          ID SECONDS: expected times, longest runs start first
 Simulator commands come from the environment (the Makefile sets them from tools/tools.mk):
-  SIM_CMD, SIM_RANDOM_INIT (with {seed}), VERILATOR_CMD.
+  SIM_CMD, SIM_RANDOM_INIT (with {seed}), VERILATOR_CMD. JOBS overrides the number of
+parallel runs, which is otherwise one per core within the memory.
 """
 
 import concurrent.futures as cf
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -24,6 +27,9 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 OUT = os.path.join(ROOT, "build", "test")
 SMALL_DEFINE = "+define+AFL_BUILD_SMALL"
+TIMES = os.path.join(ROOT, "dv", "test_times.txt")
+# A whole-top run in the simulator holds about 0.8 GB, and the compilers of a model build more
+MEMORY_PER_JOB = 3 << 29
 
 
 def env_cmd(name):
@@ -59,7 +65,8 @@ def collect(selection):
                 if "verilator" in words[1:] and build == "large":
                     runs.append(dict(id="unit:%s:%s:%s:verilator" % (unit, name, build), kind="verilator",
                                      flist=flist, top=name, build=build, seed=1, plusargs=[],
-                                     random_init=False, timeout=900))
+                                     random_init=False, timeout=900,
+                                     build_id="build:unit:%s:%s:%s" % (unit, name, build)))
     listing = os.path.join(ROOT, "dv", "tests", "tests.txt")
     if os.path.isfile(listing):
         for line in read_lines(listing):
@@ -75,7 +82,8 @@ def collect(selection):
                         flist=flist, post=opts.get("post"))
             runs.append(dict(base, id="top:%s:%s:%d" % (name, build, seed), kind="sim"))
             if "verilator" in words[1:]:
-                runs.append(dict(base, id="top:%s:%s:%d:verilator" % (name, build, seed), kind="verilator"))
+                runs.append(dict(base, id="top:%s:%s:%d:verilator" % (name, build, seed), kind="verilator",
+                                 build_id="build:top:%s" % build))
     if selection:
         pattern = re.compile(selection)
         runs = [r for r in runs if pattern.search(r["id"])]
@@ -90,47 +98,86 @@ def post_python():
     return "/usr/bin/python3"
 
 
-def command(run, workdir):
+def workdir_of(ident):
+    return os.path.join(OUT, ident.replace(":", "_"))
+
+
+def binary_of(run):
+    return os.path.join(workdir_of(run["build_id"]), "obj", "V" + run["top"])
+
+
+def build_command(run):
     defines = [SMALL_DEFINE] if run["build"] == "small" else []
-    if run["kind"] == "sim":
-        cmd = shlex.split(env_cmd("SIM_CMD")) + defines + ["-f", run["flist"], "--top", run["top"],
-                                                          "--seed", str(run["seed"])]
-        if run["random_init"]:
-            cmd += shlex.split(env_cmd("SIM_RANDOM_INIT").format(seed=run["seed"]))
-        if run.get("post"):
-            return [cmd + run["plusargs"] + ["+dump_dir=" + workdir], [post_python(), run["post"], workdir]]
-        return [cmd + run["plusargs"]]
-    binary = os.path.join(workdir, "obj", "V" + run["top"])
-    build = shlex.split(env_cmd("VERILATOR_CMD")) + defines + [
-        "-f", run["flist"], "--top-module", run["top"], "--Mdir", os.path.join(workdir, "obj"),
+    return shlex.split(env_cmd("VERILATOR_CMD")) + defines + [
+        "-f", run["flist"], "--top-module", run["top"], "--Mdir", os.path.dirname(binary_of(run)),
         "-o", "V" + run["top"]]
-    return [build, [binary, "+verilator+seed+%d" % run["seed"]] + run["plusargs"]]
 
 
-def execute(run):
-    workdir = os.path.join(OUT, run["id"].replace(":", "_"))
+def command(run, workdir):
+    if run["kind"] == "verilator":
+        return [[binary_of(run), "+verilator+seed+%d" % run["seed"]] + run["plusargs"]]
+    defines = [SMALL_DEFINE] if run["build"] == "small" else []
+    cmd = shlex.split(env_cmd("SIM_CMD")) + defines + ["-f", run["flist"], "--top", run["top"],
+                                                      "--seed", str(run["seed"])]
+    if run["random_init"]:
+        cmd += shlex.split(env_cmd("SIM_RANDOM_INIT").format(seed=run["seed"]))
+    if run.get("post"):
+        return [cmd + run["plusargs"] + ["+dump_dir=" + workdir], [post_python(), run["post"], workdir]]
+    return [cmd + run["plusargs"]]
+
+
+def run_commands(commands, log, timeout):
+    """Runs the commands in turn into the open log; PASS or the first failure."""
+    for cmd in commands:
+        log.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
+        log.flush()
+        # Each command runs in its own process group, so that a time-out also stops
+        # the compilers and makes that a build started
+        try:
+            proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                    env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
+        except OSError as error:
+            log.write("cannot start: %s\n" % error)
+            return "FAIL (cannot start)"
+        try:
+            rc = proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            log.write("\nwall-clock time-out after %d s\n" % timeout)
+            rc = "timeout"
+        if rc != 0:
+            return "FAIL (%s)" % ("time-out" if rc == "timeout" else "exit %s" % rc)
+    return "PASS"
+
+
+def build(task):
+    """One Verilator model for every run of the same testbench and build."""
+    workdir = workdir_of(task["id"])
+    os.makedirs(workdir, exist_ok=True)
+    log_path = os.path.join(workdir, "build.log")
+    start = time.time()
+    with open(log_path, "w") as log:
+        status = run_commands([build_command(task["runs"][0])], log, task["timeout"])
+    return status, time.time() - start, log_path
+
+
+def execute(run, built=None):
+    workdir = workdir_of(run["id"])
     os.makedirs(workdir, exist_ok=True)
     log_path = os.path.join(workdir, "log.txt")
     start = time.time()
-    status = "PASS"
     with open(log_path, "w") as log:
-        for cmd in command(run, workdir):
-            log.write("$ " + " ".join(shlex.quote(c) for c in cmd) + "\n")
+        status = "PASS"
+        if built is not None:
+            # The row's log starts with the shared build's, as if the row had built it
+            build_status, _, build_log = built
+            with open(build_log, errors="replace") as f:
+                shutil.copyfileobj(f, log)
             log.flush()
-            # Each command runs in its own process group, so that a time-out also stops
-            # the compilers and makes that a build started
-            proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
-            try:
-                rc = proc.wait(timeout=run["timeout"])
-            except subprocess.TimeoutExpired:
-                os.killpg(proc.pid, signal.SIGKILL)
-                proc.wait()
-                log.write("\nwall-clock time-out after %d s\n" % run["timeout"])
-                rc = "timeout"
-            if rc != 0:
-                status = "FAIL (%s)" % ("time-out" if rc == "timeout" else "exit %s" % rc)
-                break
+            status = build_status
+        if status == "PASS":
+            status = run_commands(command(run, workdir), log, run["timeout"])
     # Read line by line: a run whose assertion fires every clock can log gigabytes
     says_pass = False
     error_line = False
@@ -151,9 +198,84 @@ def execute(run):
     return run, status, time.time() - start, perf, log_path
 
 
+def expected_times():
+    times = {}
+    if os.path.isfile(TIMES):
+        for line in read_lines(TIMES):
+            ident, seconds = line.split()
+            times[ident] = float(seconds)
+    return times
+
+
+def default_jobs():
+    """One run per core, as far as the memory holds them."""
+    try:
+        cores = len(os.sched_getaffinity(0))
+    except AttributeError:
+        cores = os.cpu_count() or 2
+    try:
+        with open("/proc/meminfo") as f:
+            info = dict(line.split(":", 1) for line in f)
+        available = int(info["MemAvailable"].split()[0]) * 1024
+        return max(1, min(cores, available // MEMORY_PER_JOB))
+    except (OSError, KeyError, ValueError):
+        return cores
+
+
+def tasks_of(runs):
+    """Rows and the Verilator builds they share, each with the time it is expected to take.
+
+    A row missing from the table is expected to take its time limit, so a new row
+    starts early rather than last."""
+    times = expected_times()
+    tasks, builds = [], {}
+    for index, run in enumerate(runs):
+        task = dict(id=run["id"], run=run, index=index, seconds=times.get(run["id"], run["timeout"]))
+        if run["kind"] == "verilator":
+            shared = builds.get(run["build_id"])
+            if shared is None:
+                shared = builds[run["build_id"]] = dict(
+                    id=run["build_id"], runs=[], timeout=0, seconds=times.get(run["build_id"], run["timeout"]))
+                tasks.append(shared)
+            shared["runs"].append(run)
+            shared["timeout"] = max(shared["timeout"], run["timeout"])
+            task["after"] = shared["id"]
+        tasks.append(task)
+    # A build goes ahead of the rows that wait for it
+    for shared in builds.values():
+        shared["priority"] = shared["seconds"] + max(times.get(r["id"], r["timeout"]) for r in shared["runs"])
+    for task in tasks:
+        task.setdefault("priority", task["seconds"])
+    return sorted(tasks, key=lambda t: -t["priority"])
+
+
+def schedule(tasks, jobs):
+    """Yields (task, result) as tasks end. The longest ready task starts first."""
+    pending = list(tasks)
+    done = {}
+    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
+        running = {}
+        while pending or running:
+            for task in [t for t in pending if t.get("after") is None or t["after"] in done]:
+                if len(running) >= jobs:
+                    break
+                pending.remove(task)
+                if "runs" in task:
+                    running[pool.submit(build, task)] = task
+                else:
+                    running[pool.submit(execute, task["run"], done.get(task.get("after")))] = task
+            if not running:
+                sys.exit("run_tests: %s waits for a build that is not scheduled" % pending[0]["id"])
+            finished, _ = cf.wait(running, return_when=cf.FIRST_COMPLETED)
+            for future in finished:
+                task = running.pop(future)
+                done[task["id"]] = future.result()
+                yield task, done[task["id"]]
+
+
 def main():
     selection = sys.argv[1] if len(sys.argv) > 1 else ""
-    jobs = int(os.environ.get("JOBS", os.cpu_count() or 2))
+    jobs = int(os.environ.get("JOBS") or default_jobs())
     known = {}
     known_path = os.path.join(ROOT, "dv", "known_failures.txt")
     if os.path.isfile(known_path):
@@ -164,11 +286,21 @@ def main():
     if not runs:
         sys.exit("run_tests: no tests selected")
     os.makedirs(OUT, exist_ok=True)
-    results = []
-    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for run, status, seconds, perf, log in pool.map(execute, runs):
-            results.append((run, status, seconds, perf, log))
+    print("parallel jobs: %d" % jobs, flush=True)
+    results, times = [], []
+    for task, result in schedule(tasks_of(runs), jobs):
+        if "runs" in task:
+            status, seconds, _ = result
+            print("%-60s %-22s %6.1f s" % (task["id"], status, seconds), flush=True)
+        else:
+            run, status, seconds, perf, log = result
+            results.append((task["index"], result))
             print("%-60s %-22s %6.1f s" % (run["id"], status, seconds), flush=True)
+        if status == "PASS":
+            times.append("%s %d" % (task["id"], max(1, round(seconds))))
+    with open(os.path.join(OUT, "times.txt"), "w") as f:
+        f.write("\n".join(times) + "\n")
+    results = [result for _, result in sorted(results, key=lambda item: item[0])]
     failed, expected, fixed = [], [], []
     perf_lines = []
     for run, status, seconds, perf, log in results:
