@@ -97,8 +97,19 @@ def main():
         (todo if unit in units else skipped).append(row)
     os.makedirs(OUT, exist_ok=True)
     results = []
-    with cf.ThreadPoolExecutor(max_workers=int(os.environ.get("JOBS", os.cpu_count() or 2))) as pool:
-        for row, verdict in pool.map(run_row, todo):
+    # Rows whose tests take longest start first, one per core as far as the memory holds them
+    sys.path.insert(0, os.path.join(ROOT, "dv"))
+    import run_tests
+    times = run_tests.expected_times()
+
+    def expected(row):
+        return sum(times.get(run["id"], run["timeout"]) for run in run_tests.collect(row["test"]))
+
+    todo.sort(key=expected, reverse=True)
+    jobs = int(os.environ.get("JOBS") or run_tests.default_jobs())
+    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for future in cf.as_completed([pool.submit(run_row, row) for row in todo]):
+            row, verdict = future.result()
             results.append((row, verdict))
             print("%s %-8s %-40s %s" % (row["id"], row["kind"], row["path"] + ":" + str(row["line"]), verdict), flush=True)
     for row in skipped:
