@@ -10,7 +10,13 @@ BUILDS := large small
 VERILATOR ?= verilator
 SLANG ?= slang
 PYTHON ?= python3
-VERILATOR_CMD ?= $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2
+# Models are built with one compiler per core. Verilator joins its C++ into one
+# file per compile job, so with two jobs the whole top came out as four large files
+# and took 20 minutes to build. The runs are short, so -O0 (against Verilator's -Os)
+# saves more compile time than the runs lose
+CORES := $(shell nproc 2> /dev/null || echo 2)
+VERILATOR_CMD ?= $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(CORES) \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 TESTS ?=
 
 export SIM_CMD SIM_RANDOM_INIT VERILATOR_CMD
