@@ -28,7 +28,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 OUT = os.path.join(ROOT, "build", "test")
 SMALL_DEFINE = "+define+AFL_BUILD_SMALL"
 TIMES = os.path.join(ROOT, "dv", "test_times.txt")
-# A whole-top run in the simulator holds about 0.8 GB, and the compilers of a model build more
+# A whole-top run in the simulator holds up to 1.3 GB, and a compiler of a model build as much
 MEMORY_PER_JOB = 3 << 29
 
 
