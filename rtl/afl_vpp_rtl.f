@@ -118,6 +118,7 @@ rtl/tnr/afl_tnr_fetch.sv
 rtl/tnr/afl_tnr_intake.sv
 rtl/tnr/afl_tnr_window.sv
 rtl/tnr/afl_tnr_walk.sv
+rtl/tnr/afl_tnr_sad.sv
 rtl/tnr/afl_tnr_alpha.sv
 rtl/tnr/afl_tnr_bilateral.sv
 rtl/tnr/afl_tnr_blend.sv

@@ -14,6 +14,7 @@ module afl_tnr_blend
     input  logic              alpha_blend,
     input  logic              beta_rne,     // else half away from zero
     input  logic              alpha_rne,
+    input  logic              legacy,       // 12-bit blend results
     input  logic              ten_bit,
     input  afl_round_e        round_mode,
     input  logic       [15:0] noise,        // with the third stage
@@ -25,6 +26,9 @@ module afl_tnr_blend
     output logic       [ 9:0] code
 );
 
+  code16_t result_mask;
+  assign result_mask = legacy ? 16'hFFF0 : 16'hFFFF;
+
   // 1: spatial blend
   code16_t spatial_q;
   code16_t previous_q;
@@ -35,7 +39,7 @@ module afl_tnr_blend
     delta = 40'(signed'({1'b0, filtered})) - 40'(signed'({1'b0, center}));
     step =
         round_shift(delta * 40'(signed'({1'b0, beta})), 10, beta_rne ? TNR_RND_RNE : TNR_RND_AFZ);
-    spatial_q <= beta_blend ? 16'(40'(signed'({1'b0, center})) + step) : center;
+    spatial_q <= (beta_blend ? 16'(40'(signed'({1'b0, center})) + step) : center) & result_mask;
     previous_q <= previous;
     alpha_q <= alpha;
   end
@@ -48,7 +52,7 @@ module afl_tnr_blend
     delta = 40'(signed'({1'b0, previous_q})) - 40'(signed'({1'b0, spatial_q}));
     step = round_shift(delta * 40'(signed'({1'b0, alpha_q})), 10,
                        alpha_rne ? TNR_RND_RNE : TNR_RND_AFZ);
-    blended_q <= alpha_blend ? 16'(40'(signed'({1'b0, spatial_q})) + step) : spatial_q;
+    blended_q <= (alpha_blend ? 16'(40'(signed'({1'b0, spatial_q})) + step) : spatial_q) & result_mask;
   end
 
   // 3: scaled value and quotient

@@ -1,4 +1,5 @@
-// TNR arithmetic for one output quad per clock: per lane the alpha and beta
+// TNR arithmetic for one output quad per clock: the motion measure at the
+// quad's pixels and their outer neighbours, per lane the alpha and beta
 // unit, three bilateral filters and three blends, then the TNR frame pixel
 // format and the row addresses of the TNR frame and the alpha surface. A
 // fixed pipeline of CORE_LATENCY stages without stalls; the walker issues a
@@ -25,8 +26,7 @@ module afl_tnr_core
   localparam int unsigned BilateralLatency = TNR_BILATERAL_LATENCY;
   localparam int unsigned BlendLatency = TNR_BLEND_LATENCY;
 
-  // The alpha unit is one stage shorter than the filters
-  if (TNR_BILATERAL_LATENCY != TNR_ALPHA_LATENCY + 1) begin : g_latency_check
+  if (TNR_BILATERAL_LATENCY != TNR_ALPHA_LATENCY) begin : g_latency_check
     $error("alpha and bilateral latencies out of step");
   end
   localparam int unsigned AddrLatency = 3;
@@ -70,6 +70,48 @@ module afl_tnr_core
     round_mode <= tnr_cfg.out.round_mode;
   end
 
+  // Precision modes
+  code16_t code_mask;
+  logic legacy;
+  always_ff @(posedge clk) begin
+    if (tnr_cfg.ctrl.power_save_8b) begin
+      code_mask <= 16'hFF00;
+    end else if (tnr_cfg.ctrl.legacy) begin
+      code_mask <= 16'hFFF0;
+    end else begin
+      code_mask <= 16'hFFFF;
+    end
+    legacy <= tnr_cfg.ctrl.legacy && !tnr_cfg.ctrl.power_save_8b;
+  end
+
+  // The masks go on the codes that leave the window, since the apron keeps
+  // the input as it came
+  tnr_pix_t [4:0][7:0] cur;
+  tnr_pix_t [2:0][7:0] prev;
+  always_comb begin
+    for (int m = 0; m < 8; m++) begin
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        for (int r = 0; r < 5; r++) begin
+          cur[r][m][ch] = hood.cur[r][m][ch] & code_mask;
+        end
+        for (int r = 0; r < 3; r++) begin
+          prev[r][m][ch] = hood.prev[r][m][ch] & code_mask;
+        end
+      end
+    end
+  end
+
+  // Motion measure at the six positions of the quad
+  alpha_t [SAD_POSITIONS-1:0] a0;
+
+  afl_tnr_sad u_sad (
+      .clk    (clk),
+      .tnr_cfg(tnr_cfg),
+      .cur    (cur[3:1]),
+      .prev   (prev),
+      .a0     (a0)
+  );
+
   // Stochastic rounding noise, from the position that reaches the blends'
   // rounding stage DITHER_LATENCY clocks later
   localparam int unsigned DitherStage = BilateralLatency + 2 - afl_out_pkg::DITHER_LATENCY;
@@ -100,48 +142,26 @@ module afl_tnr_core
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_lane
     // Alpha and beta
-    tnr_pix_t [2:0][2:0] sad_cur;
-    tnr_pix_t [2:0][2:0] sad_prev;
-    always_comb begin
-      for (int r = 0; r < 3; r++) begin
-        for (int c = 0; c < 3; c++) begin
-          sad_cur[r][c]  = hood.cur[r+1][lane+c+1];
-          sad_prev[r][c] = hood.prev[r][lane+c+1];
-        end
-      end
-    end
-
     alpha_t alpha_stored;
     alpha_t [1:0] alpha;
     alpha_t [1:0] beta;
-    alpha_t stored_q;
-    alpha_t [1:0] alpha_q;
-    alpha_t [1:0] beta_q;
 
     afl_tnr_alpha u_alpha (
         .clk       (clk),
         .tnr_cfg   (tnr_cfg),
-        .cur       (sad_cur),
-        .prev      (sad_prev),
         .prev_alpha(hood.prev_alpha[lane]),
+        .a0        (a0[lane+2:lane]),
         .stored    (alpha_stored),
         .alpha     (alpha),
         .beta      (beta)
     );
 
-    // One more stage to meet the bilateral filters
-    always_ff @(posedge clk) begin
-      stored_q <= alpha_stored;
-      alpha_q  <= alpha;
-      beta_q   <= beta;
-    end
-
     // Center and previous values up to the blend
     tnr_pix_t center_q  [BilateralLatency];
     tnr_pix_t previous_q[BilateralLatency];
     always_ff @(posedge clk) begin
-      center_q[0]   <= hood.cur[2][lane+2];
-      previous_q[0] <= hood.prev[1][lane+2];
+      center_q[0]   <= cur[2][lane+2];
+      previous_q[0] <= prev[1][lane+2];
       for (int s = 1; s < BilateralLatency; s++) begin
         center_q[s]   <= center_q[s-1];
         previous_q[s] <= previous_q[s-1];
@@ -151,7 +171,7 @@ module afl_tnr_core
     // Alpha surface value up to the format stage
     alpha_t stored_delay_q[BlendLatency];
     always_ff @(posedge clk) begin
-      stored_delay_q[0] <= stored_q;
+      stored_delay_q[0] <= alpha_stored;
       for (int s = 1; s < BlendLatency; s++) begin
         stored_delay_q[s] <= stored_delay_q[s-1];
       end
@@ -165,7 +185,7 @@ module afl_tnr_core
       always_comb begin
         for (int r = 0; r < 5; r++) begin
           for (int c = 0; c < 5; c++) begin
-            taps[r][c] = hood.cur[r][lane+c][ch];
+            taps[r][c] = cur[r][lane+c][ch];
           end
         end
       end
@@ -187,14 +207,15 @@ module afl_tnr_core
           .alpha_blend(tnr_cfg.ctrl.alpha_blend),
           .beta_rne   (tnr_cfg.out.beta_round),
           .alpha_rne  (tnr_cfg.out.alpha_round),
+          .legacy     (legacy),
           .ten_bit    (ten_bit),
           .round_mode (round_mode),
           .noise      (noise[lane][ch]),
           .center     (center_q[BilateralLatency-1][ch]),
           .filtered   (filtered),
           .previous   (previous_q[BilateralLatency-1][ch]),
-          .alpha      (alpha_q[Class]),
-          .beta       (beta_q[Class]),
+          .alpha      (alpha[Class]),
+          .beta       (beta[Class]),
           .code       (code[lane][ch])
       );
     end

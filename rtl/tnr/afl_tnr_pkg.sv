@@ -8,9 +8,12 @@ package afl_tnr_pkg;
   localparam int unsigned TNR_QUAD_W = 4 * TNR_PIX_W;
   localparam int unsigned RAW_QUAD_W = 4 * 32;
   localparam int unsigned ALPHA_W = 11;
+  // SAD positions of a quad: its four pixels and one neighbour on each side
+  localparam int unsigned SAD_POSITIONS = 6;
 
   // Pipeline depths
-  localparam int unsigned TNR_ALPHA_LATENCY = 10;
+  localparam int unsigned TNR_SAD_LATENCY = 6;
+  localparam int unsigned TNR_ALPHA_LATENCY = 11;
   localparam int unsigned TNR_BILATERAL_LATENCY = 11;
   localparam int unsigned TNR_BLEND_LATENCY = 4;
 

@@ -12,6 +12,7 @@ rtl/tnr/afl_tnr_fetch.sv
 rtl/tnr/afl_tnr_intake.sv
 rtl/tnr/afl_tnr_window.sv
 rtl/tnr/afl_tnr_walk.sv
+rtl/tnr/afl_tnr_sad.sv
 rtl/tnr/afl_tnr_alpha.sv
 rtl/tnr/afl_tnr_bilateral.sv
 rtl/out_color/afl_out_dither.sv
