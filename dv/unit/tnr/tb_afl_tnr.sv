@@ -117,6 +117,16 @@ module tb_afl_tnr;
         + ADDR_W'(4 * x);
   endfunction
 
+  // Precision modes: the code mask on C and P, and legacy's 12-bit blends
+  function automatic int code_mask();
+    if (desc.tnr.ctrl.power_save_8b) return 'hFF00;
+    return desc.tnr.ctrl.legacy ? 'hFFF0 : 'hFFFF;
+  endfunction
+
+  function automatic int blend_mask();
+    return desc.tnr.ctrl.legacy && !desc.tnr.ctrl.power_save_8b ? 'hFFF0 : 'hFFFF;
+  endfunction
+
   function automatic int prev_code(input int c, input int x, input int y);
     logic [31:0] raw;
     int v;
@@ -127,7 +137,7 @@ module tb_afl_tnr;
     replicate = desc.tnr.out.bit_pad_mode != BIT_PAD_ZERO;
     if (desc.tnr.out.pixel_format == FMT_A2R10G10B10) begin
       v = c == 0 ? raw[29:20] : (c == 1 ? raw[19:10] : raw[9:0]);
-      return replicate ? (v << 6) | (v >> 4) : v << 6;
+      return (replicate ? (v << 6) | (v >> 4) : v << 6) & code_mask();
     end
     case (desc.tnr.out.pixel_format)
       FMT_A8B8G8R8: v = raw[8*c+:8];
@@ -135,7 +145,7 @@ module tb_afl_tnr;
       FMT_B8G8R8A8: v = raw[8*(c+1)+:8];
       default: v = raw[8*(3-c)+:8];
     endcase
-    return replicate ? v * 257 : v << 8;
+    return (replicate ? v * 257 : v << 8) & code_mask();
   endfunction
 
   function automatic int prev_alpha(input int x, input int y);
@@ -146,7 +156,7 @@ module tb_afl_tnr;
   endfunction
 
   function automatic int cur_code(input int c, input int x, input int y);
-    return cur[c][clampi(y, 0, height-1)][clampi(x, 0, width-1)];
+    return cur[c][clampi(y, 0, height-1)][clampi(x, 0, width-1)] & code_mask();
   endfunction
 
   function automatic int domain_index(input int i, input int j);
@@ -209,8 +219,8 @@ module tb_afl_tnr;
     return q > 65535 ? 65535 : int'(q);
   endfunction
 
-  // Model of one pixel: TNR codes per channel and the stored alpha
-  task automatic model_pixel(input int x, input int y, output int out_code[3], output int stored);
+  // Steps 1 and 2 at (x, y), which may lie one column outside the image
+  function automatic int interpolated_alpha(input int x, input int y);
     longint s;
     int m;
     int k;
@@ -218,18 +228,11 @@ module tb_afl_tnr;
     int lo;
     int hi;
     int a0;
-    int e[2];
-    int alpha[2];
-    int beta[2];
-    int calc_mode;
-    int beta_mode;
     int wl;
     int wc;
-    calc_mode = desc.tnr.out.alpha_round ? 1 : 0;
-    beta_mode = desc.tnr.out.beta_round ? 1 : 0;
     wl = desc.tnr.sad.weight_luma;
     wc = wl > 32 ? 0 : (32 - wl) >> 1;
-    s = 0;
+    s  = 0;
     for (int j = -1; j <= 1; j++) begin
       for (int i = -1; i <= 1; i++) begin
         int dd[3];
@@ -246,8 +249,46 @@ module tb_afl_tnr;
     f  = m % 512;
     lo = desc.tnr.alpha_lut[k] & 16'h7FF;
     hi = desc.tnr.alpha_lut[k+1] & 16'h7FF;
-    a0 = lo + int'(round_shift(longint'(hi - lo) * f, 9, calc_mode));
-    if (a0 > 1024) a0 = 1024;
+    a0 = lo + int'(round_shift(longint'(hi - lo) * f, 9, desc.tnr.out.alpha_round ? 1 : 0));
+    return a0 > 1024 ? 1024 : a0;
+  endfunction
+
+  // Temporal increase cap K at (x, y)
+  function automatic int increase_cap(input int x, input int y);
+    int a;
+    int k;
+    int lo;
+    int hi;
+    if (!desc.tnr.ctrl.fast_recover) return desc.tnr.alpha.temp_inc_cap;
+    a = prev_alpha(x, y);
+    if (a > 1024) a = 1024;
+    k  = a >> 7;
+    lo = desc.tnr.recover_lut[k] & 16'h7FF;
+    if (k == 8) return desc.tnr.alpha.temp_inc_cap + lo;
+    hi = desc.tnr.recover_lut[k+1] & 16'h7FF;
+    return desc.tnr.alpha.temp_inc_cap + lo + int'(round_shift(
+        longint'(hi - lo) * (a % 128), 7, desc.tnr.out.alpha_round ? 1 : 0
+    ));
+  endfunction
+
+  // Model of one pixel: TNR codes per channel and the stored alpha
+  task automatic model_pixel(input int x, input int y, output int out_code[3], output int stored);
+    int a0;
+    int e[2];
+    int alpha[2];
+    int beta[2];
+    int calc_mode;
+    int beta_mode;
+    calc_mode = desc.tnr.out.alpha_round ? 1 : 0;
+    beta_mode = desc.tnr.out.beta_round ? 1 : 0;
+    a0 = interpolated_alpha(x, y);
+    if (desc.tnr.ctrl.alpha_smooth) begin
+      int left;
+      int right;
+      left = interpolated_alpha(x - 1, y);
+      right = interpolated_alpha(x + 1, y);
+      a0 = int'(round_shift(longint'(left + 2 * a0 + right), 2, calc_mode));
+    end
     for (int cls = 0; cls < 2; cls++) begin
       int b;
       int amin;
@@ -260,10 +301,8 @@ module tb_afl_tnr;
         if (b > amax) b = amax;
       end
       if (b > 1024) b = 1024;
-      if (desc.tnr.ctrl.alpha_temp_restrict && b > prev_alpha(
-              x, y
-          ) + desc.tnr.alpha.temp_inc_cap) begin
-        b = prev_alpha(x, y) + desc.tnr.alpha.temp_inc_cap;
+      if (desc.tnr.ctrl.alpha_temp_restrict && b > prev_alpha(x, y) + increase_cap(x, y)) begin
+        b = prev_alpha(x, y) + increase_cap(x, y);
       end
       e[cls] = b;
       alpha[cls] = int'(round_shift(longint'(b) * desc.tnr.alpha.scale_iir, 10, calc_mode));
@@ -296,11 +335,13 @@ module tb_afl_tnr;
         sp = center + int'(round_shift(longint'(bilateral(c, x, y) - center) * beta[cls], 10,
                                        desc.tnr.out.beta_round ? 2 : 1));
       end
+      sp &= blend_mask();
       o = sp;
       if (desc.tnr.ctrl.alpha_blend) begin
         o = sp + int'(round_shift(longint'(prev_code(c, x, y) - sp) * alpha[cls], 10,
                                   desc.tnr.out.alpha_round ? 2 : 1));
       end
+      o &= blend_mask();
       n = desc.tnr.out.pixel_format == FMT_A2R10G10B10 ? 10 : 8;
       scaled = longint'(o) * ((1 << n) - 1);
       q = scaled / 65535;
@@ -597,6 +638,10 @@ module tb_afl_tnr;
     desc.tnr.ctrl.bilateral_domain = $urandom_range(0, 1);
     desc.tnr.ctrl.alpha_temp_restrict = $urandom_range(0, 1);
     desc.tnr.ctrl.alpha_clip = $urandom_range(0, 1);
+    desc.tnr.ctrl.alpha_smooth = $urandom_range(0, 1);
+    desc.tnr.ctrl.fast_recover = $urandom_range(0, 1);
+    desc.tnr.ctrl.legacy = $urandom_range(0, 2) == 0;
+    desc.tnr.ctrl.power_save_8b = $urandom_range(0, 3) == 0;
     case ($urandom_range(
         0, 4
     ))
@@ -635,6 +680,8 @@ module tb_afl_tnr;
     for (int i = 0; i < 9; i++) begin
       desc.tnr.alpha_lut[i] = 16'($urandom_range(0, 2047)) |
           ($urandom_range(0, 1) ? 16'hF800 : 16'h0);
+      desc.tnr.recover_lut[i] = 16'($urandom_range(0, $urandom_range(0, 1) ? 300 : 2047)) |
+          ($urandom_range(0, 1) ? 16'hF800 : 16'h0);
     end
     if ($urandom_range(0, 3) == 0) begin
       for (int i = 0; i < 64; i++) desc.tnr.range_luma[i] = 8'd0;
@@ -646,10 +693,10 @@ module tb_afl_tnr;
     desc.tnr.apron_addr = 64'(ApronBase);
     desc.tnr.apron_pitch = 32'(((8 * w + 31) / 32 + $urandom_range(0, 1)) * 32);
 
-    if ($value$plusargs("ctrl_and=%h", ctrl_and)) desc.tnr.ctrl[7:0] &= 8'(ctrl_and);
-    if ($value$plusargs("ctrl_or=%h", ctrl_or)) desc.tnr.ctrl[7:0] |= 8'(ctrl_or);
+    if ($value$plusargs("ctrl_and=%h", ctrl_and)) desc.tnr.ctrl[10:0] &= 11'(ctrl_and);
+    if ($value$plusargs("ctrl_or=%h", ctrl_or)) desc.tnr.ctrl[10:0] |= 11'(ctrl_or);
     $display("config %0dx%0d: ctrl %b format %0d pad %0d round %0d/%0d/%0d shifts %0d/%0d", w, h,
-             desc.tnr.ctrl[7:0], desc.tnr.out.pixel_format, desc.tnr.out.bit_pad_mode,
+             desc.tnr.ctrl[10:0], desc.tnr.out.pixel_format, desc.tnr.out.bit_pad_mode,
              desc.tnr.out.round_mode, desc.tnr.out.alpha_round, desc.tnr.out.beta_round,
              desc.tnr.range_shift.luma, desc.tnr.range_shift.chroma);
 
