@@ -79,9 +79,7 @@ module afl_fe_cfg_check
     out_w1_q <= (COORD_W + 1)'(desc.out.img_width) + 1'b1;
     out_h1_q <= (COORD_W + 1)'(desc.out.img_height) + 1'b1;
     tnr_on_q <= HAS_TNR && desc.tnr.ctrl.enable;
-    tnr_feature_q <= desc.tnr.ctrl.enable && (!HAS_TNR ||
-        desc.tnr.ctrl.alpha_smooth || desc.tnr.ctrl.fast_recover || desc.tnr.ctrl.legacy ||
-        desc.tnr.ctrl.power_save_8b);
+    tnr_feature_q <= desc.tnr.ctrl.enable && !HAS_TNR;
     job_enum_q <= desc.out.ctrl.fp16_mode == FP16_RESERVED || alpha_fill_reserved(
         desc.out.alpha.fill_mode
     ) || outhub_reserved(
