@@ -769,8 +769,10 @@ module              job
 ``afl_tnr_intake``  FP16 to 16-bit codes, window writes, apron segments
 ``afl_tnr_window``  the window RAMs
 ``afl_tnr_walk``    output walk, side buffers, clamping to the image, unpack
-``afl_tnr_core``    per lane: ``afl_tnr_alpha``, three ``afl_tnr_bilateral``
-                    and three ``afl_tnr_blend``; TNR pixel format, row addresses
+``afl_tnr_core``    precision masks, ``afl_tnr_sad``, per lane ``afl_tnr_alpha``,
+                    three ``afl_tnr_bilateral`` and three ``afl_tnr_blend``;
+                    TNR pixel format, row addresses
+``afl_tnr_sad``     SAD and alpha LUT at the six positions of a quad
 ``afl_tnr_writer``  result FIFO, two ``afl_tnr_pack`` word packers, TNR client
                     shared with the apron writes
 =================== ============================================================
@@ -803,9 +805,32 @@ bottom two more rows.
 Arithmetic
 ~~~~~~~~~~
 
-The alpha unit takes 10 stages (differences, channel weights, the sum of
-nine, the multiplier, the LUT segment, interpolation, clamp and cap, IIR,
-beta slope, beta select). The bilateral filter takes 11: range index, tap
+The motion measure (``afl_tnr_sad``) serves the whole quad in 6 stages:
+differences, channel weights, the sum of nine, the multiplier, the LUT
+segment and the interpolation. It works at six positions, the four pixels
+and one more on each side, because alpha smoothing needs a0 of both
+neighbours. The differences and channel terms are formed once per window
+column (3 rows by 8 columns) and every position sums the nine terms of its
+own three columns, so the six positions take 24 channel terms where four
+separate units used to take 36. The previous-frame window already has the
+eight columns that the outer positions need. At the image's sides the
+walker's clamped columns give the edge replication of C and P, so a0 at
+x = -1 or x = W is computed like any other.
+
+Each lane's alpha unit (``afl_tnr_alpha``) takes a0 of its pixel and its two
+neighbours after stage 6 and adds five stages: smoothing, clamp and cap,
+IIR, beta slope and beta select, 11 in all. While the SAD runs, the previous
+alpha goes through the cap pipeline (recovery LUT segment of
+min(PA, 1024), its 12 x 7 product, K with the rounded recovery term, then
+PA + K), and the sum waits three stages for the clamp, which therefore only
+compares. Without fast recovery, K is ``AlphaTempIncCap`` alone.
+
+The precision masks (0xFF00 for power save, 0xFFF0 for legacy) are applied
+to every code at the core's input, so the window and the apron hold the
+input as it came. Legacy mode also clears the low four bits of the spatial
+and temporal blend results at the end of the blend's first two stages.
+
+The bilateral filter also takes 11 stages: range index, tap
 weights, 25 products, two adder levels, normalization, seed lookup, the
 Newton error term, the Newton product, the quotient halves and the final
 round. The normalization is the specification's table and Newton step, so
