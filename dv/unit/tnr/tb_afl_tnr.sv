@@ -659,7 +659,8 @@ module tb_afl_tnr;
     desc.tnr.out.beta_round = $urandom_range(0, 1);
     desc.tnr.sad.weight_luma = 6'($urandom_range(0, 63));
     desc.tnr.sad.multiplier = 6'($urandom_range(0, 63));
-    desc.tnr.alpha.temp_inc_cap = 11'($urandom_range(0, 400));
+    // With fast recovery a small base cap leaves the recovery term visible
+    desc.tnr.alpha.temp_inc_cap = 11'($urandom_range(0, desc.tnr.ctrl.fast_recover ? 60 : 400));
     desc.tnr.alpha.scale_iir = 11'($urandom_range(600, 1300));
     desc.tnr.alpha.min_luma = 11'($urandom_range(0, 300));
     desc.tnr.alpha.max_luma = 11'($urandom_range(500, 1100));
@@ -680,7 +681,7 @@ module tb_afl_tnr;
     for (int i = 0; i < 9; i++) begin
       desc.tnr.alpha_lut[i] = 16'($urandom_range(0, 2047)) |
           ($urandom_range(0, 1) ? 16'hF800 : 16'h0);
-      desc.tnr.recover_lut[i] = 16'($urandom_range(0, $urandom_range(0, 1) ? 300 : 2047)) |
+      desc.tnr.recover_lut[i] = 16'($urandom_range(0, $urandom_range(0, 1) ? 120 : 2047)) |
           ($urandom_range(0, 1) ? 16'hF800 : 16'h0);
     end
     if ($urandom_range(0, 3) == 0) begin
@@ -710,7 +711,8 @@ module tb_afl_tnr;
         logic [15:0] v;
         a = AlphaBase[0] + ADDR_W'(y) * ADDR_W'(desc.tnr.alpha_pitch) + ADDR_W'(2 * x);
         v = 16'($urandom_range(0, 65535));
-        mem[a] = v[7:0];
+        if ($urandom_range(0, 3) != 0) v[10:0] = 11'($urandom_range(0, 1024));
+        mem[a]   = v[7:0];
         mem[a+1] = v[15:8];
       end
     end
