@@ -882,11 +882,21 @@ which is why they start three tiles ahead; with two fetch slots the rate was
 current-frame slots: the intake of a tile waits for the walk two tiles
 back, so every cycle the walk spends beyond 512 per tile (setup, the 17th
 quad of the right-edge tiles, the two extra rows at the bottom) stalls the
-tap. At the top
-level (``tnr_perf``) a 512x256 ARGB8 copy with TNR reaches 1.85 pixels per
-clock: a pixel then reads 11 bytes (source, previous frame, previous alpha,
-apron), and the read bus gives 24 bytes per clock with read data withheld a
-quarter of the time.
+tap.
+
+At the top level (``tnr_perf``) a 512x256 ARGB8 copy with TNR reaches 1.99
+pixels per clock, and the read bus sets that rate. With ``+stall_profile``
+the R channel carries a beat on 70 % of the job's cycles and is withheld with
+data owed on another 27 %, so it is busy on 97 % of them. By the beat count a
+pixel reads 11.3 bytes. By the surfaces that is about 4 of source, 4.4 of previous
+frame (35 rows for a 32-row tile), 2.1 of previous alpha (34 rows) and 0.9 of
+apron. With data withheld a quarter of the time the bus gives 24 bytes per
+clock, which caps the rate near 2.1. The source path only follows: the
+cache's oldest request waits on a line fill on 47 % of the cycles, and a
+fill takes 406 cycles on average against 200 of latency, because it queues
+behind the TNR reads on the same channel. Keeping the previous frame and
+alpha rows across tile rows would save the 0.5 bytes of re-read rows, about
+4 %.
 
 Write DMA
 ---------
