@@ -12,6 +12,7 @@ bind afl_tnr afl_tnr_chk u_afl_tnr_chk (
     .tnr_seg_valid  (tnr_seg_valid),
     .alpha_seg_valid(alpha_seg_valid),
     .result_valid   (result_valid),
+    .result         (result),
     .fifo_count     (fifo_count),
     .in_flight      (in_flight_q),
     .received_count (received_count),

@@ -2,23 +2,27 @@
 module afl_tnr_chk
   import afl_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                enable,
-    input logic                tap_valid,
-    input logic                tap_ready,
-    input afl_tnr_tap_t        tap_data,
-    input logic                prev_req_valid,
-    input logic                alpha_req_valid,
-    input logic                apron_req_valid,
-    input logic                tnr_seg_valid,
-    input logic                alpha_seg_valid,
-    input logic                result_valid,
-    input logic         [ 5:0] fifo_count,
-    input logic         [ 6:0] in_flight,
-    input logic         [31:0] received_count,
-    input logic         [31:0] walk_done,
-    input logic         [31:0] open_count
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            enable,
+    input logic                            tap_valid,
+    input logic                            tap_ready,
+    input afl_tnr_tap_t                    tap_data,
+    input logic                            prev_req_valid,
+    input logic                            alpha_req_valid,
+    input logic                            apron_req_valid,
+    input logic                            tnr_seg_valid,
+    input logic                            alpha_seg_valid,
+    input logic                            result_valid,
+    // Only the alpha of a result is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input afl_tnr_pkg::tnr_result_t        result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                     [ 5:0] fifo_count,
+    input logic                     [ 6:0] in_flight,
+    input logic                     [31:0] received_count,
+    input logic                     [31:0] walk_done,
+    input logic                     [31:0] open_count
 );
 
   localparam int unsigned FifoDepth = 32;
@@ -49,6 +53,12 @@ module afl_tnr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_done <= received_count && received_count <= open_count
       && open_count <= walk_done + 32'd3 && received_count <= walk_done + 32'd2);
+
+  // Smoothing, the recovery term and the clamps never lift alpha past 1.0
+  a_alpha_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> result.alpha[0] <= 16'd1024 && result.alpha[1] <= 16'd1024
+      && result.alpha[2] <= 16'd1024 && result.alpha[3] <= 16'd1024);
 
   // Every result has been counted in flight
   a_result_counted :
