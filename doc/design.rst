@@ -830,6 +830,13 @@ to every code at the core's input, so the window and the apron hold the
 input as it came. Legacy mode also clears the low four bits of the spatial
 and temporal blend results at the end of the blend's first two stages.
 
+The options added no RAM. Synthesized again after them (``make
+synth-large-tnr``), the unit has 832 more flops (62,933) and 1,848 um2 more
+area, and meets the clock by the estimate with 8 ps to spare. Its latest
+path is still in the bilateral filter. The netlist figure went from -447 to
+-430 ps, its worst path running from the configuration port to the beta
+slope of the alpha unit.
+
 The bilateral filter also takes 11 stages: range index, tap
 weights, 25 products, two adder levels, normalization, seed lookup, the
 Newton error term, the Newton product, the quotient halves and the final
@@ -992,7 +999,7 @@ large unpack and CUPS 0          -237         75,047     0            62,368  no
 large resampler       12         -282         142,833    16,511       138,860 60 fakeregfile_128x64                                                                ``make synth-large-resampler``
 large input color     -72        -6988        281,547    24,767       315,212 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
 large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                ``make synth``
-large TNR             0          -447         112,036    25,894       62,101  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
+large TNR             8          -430         113,884    25,894       62,933  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
 large output color    -104       -499         64,249     0            76,113  none                                                                                 ``make synth-large-out_color``
 large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46                                                                 ``make synth``
 small whole (*)       -120       -505         276,252    52,565       250,545 94 fakeregfile_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth``
@@ -1013,7 +1020,7 @@ large unpack and CUPS 0          u_cups.vertical_q[31] to u_cups.g_row[0].u_row.
 large resampler       12         g_lane[2].g_comp[0].u_block.g_row[4].u_dot.product_q[3][0] to g_lane[2].g_comp[0].u_block.g_row[4].u_dot.g_join.first_q[62]
 large input color     -72        g_segment[2].u_stage.out_value[209] to g_lane[1].u_lms.low_q[359]
 large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
-large TNR             0          u_core.g_lane[1].g_channel[1].u_bilateral.weight_q[136] to u_core.g_lane[1].g_channel[1].u_bilateral.product_q[399]
+large TNR             8          u_core.g_lane[3].g_channel[2].u_bilateral.index_q[108] to u_core.g_lane[3].g_channel[2].u_bilateral.weight_q[170]
 large output color    -104       u_ocsc0.g_lane[0].u_matrix.term_q[1][1][3] to u_ocsc0.g_lane[0].u_matrix.pair_q[1][0][33]
 large write DMA       6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
 small whole (*)       -120       u_cache.u_ways.ways_q[0] to u_cache.u_ways.ways_q[15]
