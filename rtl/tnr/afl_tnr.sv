@@ -274,7 +274,8 @@ module afl_tnr
   logic [FifoCountW:0] in_flight_q;
   logic result_valid;
 
-  assign tile_valid = received_count > walk_done && slot_ready[walk_slot_q];
+  // The walk slot never passes 2; the limit on the index only says so
+  assign tile_valid = received_count > walk_done && slot_ready[(walk_slot_q > 2'd2) ? 2'd2 : walk_slot_q];
   assign intake_limit = open_count_q < walk_done + 32'(SLOTS) ? open_count_q : walk_done + 32'(SLOTS);
 
   always_ff @(posedge clk) begin
@@ -303,7 +304,7 @@ module afl_tnr
       .bit_pad      (tnr_cfg.out.bit_pad_mode),
       .format       (tnr_cfg.out.pixel_format),
       .tile_valid   (tile_valid),
-      .tile         (slot_tile_q[walk_slot_q]),
+      .tile         (slot_tile_q[(walk_slot_q>2'd2)?2'd2 : walk_slot_q]),
       .fetch_slot   (walk_slot_q),
       .room         (room),
       .started_count(walk_started),

@@ -49,8 +49,8 @@ module afl_tnr_alpha
     // At 1024 the fraction is zero, so the next entry only has to exist
     next = segment + 4'd1;
     if (segment[3]) next = segment;
-    low  = tnr_cfg.recover_lut[segment][10:0];
-    high = tnr_cfg.recover_lut[next][10:0];
+    low  = tnr_cfg.recover_lut[(segment>4'd8)?4'd8 : segment][10:0];
+    high = tnr_cfg.recover_lut[(next>4'd8)?4'd8 : next][10:0];
     recover_low_q <= low;
     recover_slope_q <= 12'(signed'({1'b0, high})) - 12'(signed'({1'b0, low}));
     recover_fraction_q <= limited[6:0];

@@ -236,6 +236,8 @@ module afl_tnr_walk
   // Side buffers: the last window quad of the previous tile. They are banked
   // by row like the window, so each bank is a small flop array and the five
   // rows of a window come from five banks.
+  // Here and in the hood below, the limits on indexes are never reached. They
+  // only keep each read inside its array for synthesis.
   localparam int unsigned CurSideLines = (WIN_ROWS + CUR_BANKS - 1) / CUR_BANKS;
   localparam int unsigned PrevSideLines = (PREV_ROWS + PREV_BANKS - 1) / PREV_BANKS;
 
@@ -257,7 +259,7 @@ module afl_tnr_walk
 
     always_ff @(posedge clk) begin
       if (capture && (offset == '0 || r_meta_q.tile_last) && 32'(row) < WIN_ROWS) begin
-        side_q[3'(row/6'd5)] <= cur_new[offset];
+        side_q[3'(row/6'd5)] <= cur_new[(offset>3'd4)?3'd4 : offset];
       end
     end
   end
@@ -266,14 +268,16 @@ module afl_tnr_walk
     logic [RAW_QUAD_W-1:0] side_q[PrevSideLines];
     logic [5:0] row;
     logic [1:0] offset;
+    logic [3:0] line;
 
     assign offset = 2'((6'(b) + 6'd3 - 6'(r_meta_q.j % 6'd3)) % 6'd3);
     assign row = r_meta_q.j + 6'(offset);
-    assign prev_side[b] = 32'(row) < PREV_ROWS ? side_q[4'(row/6'd3)] : '0;
+    assign line = 4'(row / 6'd3);
+    assign prev_side[b] = 32'(row) < PREV_ROWS ? side_q[(line>4'd11)?4'd11 : line] : '0;
 
     always_ff @(posedge clk) begin
       if (capture && (offset == '0 || r_meta_q.tile_last) && 32'(row) < PREV_ROWS) begin
-        side_q[4'(row/6'd3)] <= prev_new[offset];
+        side_q[line] <= prev_new[(offset>2'd2)?2'd2 : offset];
       end
     end
   end
@@ -356,9 +360,9 @@ module afl_tnr_walk
         if (column < 0) begin
           w_alpha_q[i] <= alpha_side[i];
         end else if (word > 3 || (column >> 4) != word) begin
-          w_alpha_q[i] <= alpha_left_q[16*(column%16)+:16];
+          w_alpha_q[i] <= alpha_left_q[16*(column&15)+:16];
         end else begin
-          w_alpha_q[i] <= alpha_rd_data[16*(column%16)+:16];
+          w_alpha_q[i] <= alpha_rd_data[16*(column&15)+:16];
         end
       end
     end
@@ -420,7 +424,7 @@ module afl_tnr_walk
             int'(w_meta_q.col_hi),
             4 * int'(w_meta_q.k)
           );
-          hood.cur[i][m] <= w_cur_q[row][column];
+          hood.cur[i][m] <= w_cur_q[(row>4)?4 : row][(column>7)?7 : column];
         end
       end
       for (int i = 0; i < 3; i++) begin
@@ -435,7 +439,9 @@ module afl_tnr_walk
             int'(w_meta_q.col_hi),
             4 * int'(w_meta_q.k)
           );
-          hood.prev[i][m] <= unpack(w_prev_q[row][column], format, bit_pad);
+          hood.prev[i][m] <= unpack(
+              w_prev_q[(row>2)?2 : row][(column>7)?7 : column], format, bit_pad
+          );
         end
       end
       for (int i = 0; i < 4; i++) begin
