@@ -93,7 +93,7 @@ module afl_tnr_alpha
   alpha_t a0_q;
   always_ff @(posedge clk) begin
     logic [12:0] sum;
-    // Rounded, the sum of four at most 1024 is at most 1024
+    // A quarter of four weights of at most 1024 fits 11 bits
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [39:0] smooth;
     /* verilator lint_on UNUSEDSIGNAL */
