@@ -17,7 +17,7 @@ define elab_build
 endef
 
 # tools-check: every tool the CI targets need is installed
-TOOLS_NEEDED = poppy gatesyn verilator slang python3
+TOOLS_NEEDED = poppy gatesyn verilator slang python3 eqy yosys bitwuzla
 tools-check:
 	@for tool in $(TOOLS_NEEDED); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
