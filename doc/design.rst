@@ -568,7 +568,7 @@ The LMS to RGB matrix is built with a wider accumulator (``WIDE_INPUT``):
 multiples of 2^-48 (a subnormal ``BitpLutFpScale``) and values up to 2^19 (a
 saturated P value times 65504 / 2^24), which the 94-bit form would round or
 wrap. RGB to LMS keeps the 94-bit form because its inputs never leave the
-old range and its first stage is the unit's worst path.
+old range, and its first stage was the unit's worst path.
 
 Segmented LUT lane. ``afl_lut_lane`` is shared by all five curves and the
 OETF. Code addresses take the segment from the top four bits; light
