@@ -563,6 +563,13 @@ normalizing shift and one rounding, to FP32 or FP16. Synthesis placed a
 single 54-bit and a 94-bit add on the worst paths of the colour units
 before these splits.
 
+The LMS to RGB matrix is built with a wider accumulator (``WIDE_INPUT``):
+101 bits in units of 2^-64. The direct inverse PQ scaling can hand it
+multiples of 2^-48 (a subnormal ``BitpLutFpScale``) and values up to 2^19 (a
+saturated P value times 65504 / 2^24), which the 94-bit form would round or
+wrap. RGB to LMS keeps the 94-bit form because its inputs never leave the
+old range, and its first stage was the unit's worst path.
+
 Segmented LUT lane. ``afl_lut_lane`` is shared by all five curves and the
 OETF. Code addresses take the segment from the top four bits; light
 addresses first form U = floor(m F) with a 24x32 multiply in two halves and
@@ -584,6 +591,19 @@ the entries of groups split across two bursts), and a working-set copy
 writes all eight RAMs at once. Interpolation is a subtract, a multiply by
 the fraction and an add; FP16 curves interpolate exactly in integers and
 round once to FP32. Every mode has the same 13-clock latency.
+
+The PQ and inverse PQ lanes are built with ``SCALING``, which adds the
+direct transfer selection (``FitpLutTfsel`` or ``BitpLutTfsel`` 2) without a
+stage of its own. For PQ the light address U is already there at stage 4, so
+floor(U / 256), or 2^24 at the end, rides beside the lookup and replaces the
+interpolated value just before the mirror. For inverse PQ we reuse the FP32
+interpolation. The first entry is taken as 0, the difference as m with the
+sign of S, and the fraction as the 11-bit significand of S, so the existing
+multiply gives m times that significand exactly. The exponent bias of the
+final rounding, normally the constant for 2^-44, becomes E + 78 for the
+exponent field E of S (1 for a subnormal). A non-finite S takes the path of a
+non-finite entry and is widened. The only new logic on an existing path is a
+2:1 select in stage 9 of the FP32 lane and in stage 12 of the P lane.
 
 Curve store. EOTF and tone curves differ per slot, and the lanes can only
 read small copies, so ``afl_in_color_curves`` keeps every slot's curves in
@@ -626,6 +646,13 @@ rounding.
 Warnings and handling. The FITP CSC0 and BITP CSC1 stages record their raw
 results for the lanes that carry pixels (not filled from the override) and
 then apply the slot's ``SCFp16HandleMode`` in the stage's last register.
+Before that, the LMS to RGB result goes through its noise threshold
+(``BitpCsc1NoiseThreshold``). The threshold of every slot is turned into an
+FP16 magnitude pattern in a register, so the item's slot selects 15 bits for
+one compare behind the matrix's output register, away from the matrix's own
+stages. For example, T = 12 gives 12 x 2^-13 = 0x1600, and a result of
+0x15FF or less in magnitude becomes +0. Infinities and NaN lie above every
+pattern and are never cleared.
 
 Blender
 -------
@@ -653,11 +680,16 @@ Output color and formatter
 float matrix, with the output's FP16 handling and the OCSC0 warnings), the
 OETF (``afl_out_oetf``: the noise threshold, then a light-address LUT lane
 per lane and channel on its own job curve) and OCSC1 (``afl_out_ocsc1``, the
-20-bit fixed matrix on the OETF codes). The OETF passes its codes to OCSC1 at
-full width and the drained item carries them clamped to [0, 65535]. The
+20-bit fixed matrix on the OETF codes). The OETF saturates its codes to
+[0, 65535] before OCSC1 and the item take them, which only changes the
+result of a mirrored negative input (a negative lookup becomes 0). The
 output hub picks the output and TNR sources; ``afl_out_clamp`` applies
 ``OutGClampEn`` there, with the limits converted to FP16 by
-``afl_fp16_from_u16`` for FP16 values going to a fixed-point format.
+``afl_fp16_from_u16`` for FP16 values going to a fixed-point format. Whether
+the formatter sees a code or FP16 is one job-constant flag. ``OutGInputU16``
+sets it for every fixed-point format, so the FP16 bits of an OCSC0 result
+are clamped and quantized as a U0.16 code (0x3C00, FP16 1.0, becomes code
+15360, about 0.234). The flag never reaches alpha or the TNR tap.
 ``afl_out_quantize`` rounds every component to n bits (2, 8, 10, 12 or 16)
 in three stages. An FP16 value below 1.0 is s 2^(e - 25) with an 11-bit
 significand s, so q = s (2^n - 1) 2^(e - 1) / 2^24 is exact. The first stage
@@ -997,10 +1029,10 @@ large surface cache   -23        -564         75,965     29,445       39,765  64
 large read DMA        10         -38          2,005      0            3,366   none                                                                                 ``make synth``
 large unpack and CUPS 0          -237         75,047     0            62,368  none                                                                                 ``make synth-large-unpack``
 large resampler       12         -282         142,833    16,511       138,860 60 fakeregfile_128x64                                                                ``make synth-large-resampler``
-large input color     -72        -6988        281,547    24,767       315,212 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
+large input color     -44        -7005        284,140    24,767       321,169 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
 large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                ``make synth``
 large TNR             8          -430         113,884    25,894       62,933  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
-large output color    -104       -499         64,249     0            76,113  none                                                                                 ``make synth-large-out_color``
+large output color    35         -278         69,706     0            84,793  none                                                                                 ``make synth-large-out_color``
 large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46                                                                 ``make synth``
 small whole (*)       -120       -505         276,252    52,565       250,545 94 fakeregfile_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth``
 ===== =============== ========== ============ ========== ============ ======= ==================================================================================== ==============================
@@ -1018,10 +1050,10 @@ large surface cache   -23        u_fill_req.column_addr_3[0] to u_fill_req.req_4
 large read DMA        10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
 large unpack and CUPS 0          u_cups.vertical_q[31] to u_cups.g_row[0].u_row.product_1[1185]
 large resampler       12         g_lane[2].g_comp[0].u_block.g_row[4].u_dot.product_q[3][0] to g_lane[2].g_comp[0].u_block.g_row[4].u_dot.g_join.first_q[62]
-large input color     -72        g_segment[2].u_stage.out_value[209] to g_lane[1].u_lms.low_q[359]
+large input color     -44        cfg_cfg[13536] to u_tone_setup.g_slot[1].g_gap[0].remainder_q[15]
 large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
 large TNR             8          u_core.g_lane[3].g_channel[2].u_bilateral.index_q[108] to u_core.g_lane[3].g_channel[2].u_bilateral.weight_q[170]
-large output color    -104       u_ocsc0.g_lane[0].u_matrix.term_q[1][1][3] to u_ocsc0.g_lane[0].u_matrix.pair_q[1][0][33]
+large output color    35         u_oetf.lut_set_q[22] to u_oetf.g_lane[2].g_channel[2].u_lane.g_light.low_q[39]
 large write DMA       6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
 small whole (*)       -120       u_cache.u_ways.ways_q[0] to u_cache.u_ways.ways_q[15]
 ===== =============== ========== ===========================================================================================================================
@@ -1042,8 +1074,10 @@ final add moved into the next stage, which only copied it, and TNR now meets
 the clock. The output colour unit missed by 70 ps on the 54-bit offset add
 of ``afl_mat34_fixed`` in OCSC1. Once that matrix summed in carry-save form,
 the next run missed by 104 ps on the 94-bit pair add of ``afl_mat34_float``
-in OCSC0, which was then split the same way and has not been synthesized
-again. The input colour unit first missed by 254 ps from the configuration
+in OCSC0, which was then split the same way. The run after that split, which
+also has the OETF saturation and ``OutGInputU16``, meets the clock with 35
+ps to spare, and its latest path is the OETF lane's first half product. The
+input colour unit first missed by 254 ps from the configuration
 port through the eight-way slot select to the first multiply of the
 RGB-to-LMS matrix. With the slot settings of each segment registered as its
 item enters, it missed by 153 ps on the tone map's blend weight (a
@@ -1052,13 +1086,18 @@ stage), which now takes two stages. With that and the split floating-point
 adds it misses by 72 ps, by the timing of the whole, from a segment's value
 register through its fan-out to the first half-product multiply of the same
 matrix (``afl_mat34_float`` stage 1); the estimate's own paths are within 10
-ps. That path is not changed yet.
+ps. That path was not changed. The next run, with the direct transfer
+selections, the LMS to RGB noise threshold and its wider accumulator added,
+missed by 44 ps, again by the timing of the whole, now on a path from the
+configuration port into the gap setup of the tone map
+(``afl_in_color_tone_setup``). None of the paths that its log lists runs
+through the added logic.
 
 The geometry engine now meets the clock. Its netlist figure (-1,967 ps) is a
 single full adder in the mesh fetch that drives the write address of all 16
 point-buffer macros, which layout repair will buffer.
 
-The input colour unit is by far the largest, at 281,547 um2 with 315,212
+The input colour unit is by far the largest, at 284,140 um2 with 321,169
 flops. Its curve working sets and job curves are flop arrays of 131 Kbit,
 each read by all four lanes, and the delay lines of its ten segments carry
 the 512-bit value of the quad beside every one of the 112 arithmetic stages
