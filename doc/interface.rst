@@ -1292,8 +1292,8 @@ TNR works on the whole output image, W = ``OutImgWidth`` + 1 by
 H = ``OutImgHeight`` + 1, which is why it requires the target to equal the
 image. Its input at pixel (x, y) is the R, G and B value of the stage named by
 ``TnrSrcSel``. With ``OetfEn`` set and ``TnrSrcSel`` OETF or OCSC1, that value
-is already a code, and TNR clamps it to [0, 65535] (OCSC1 and a mirrored
-OETF can give negative codes or codes above 65535). Otherwise the stage
+is already a code, and TNR clamps it to [0, 65535] (OCSC1 can give
+negative codes or codes above 65535). Otherwise the stage
 carries FP16, and TNR turns each value v into a 16-bit code: NaN and
 negative values give 0, values of 1.0 and above give 65535, and otherwise
 the code is v x 65535 rounded to nearest, ties to even (0.5 gives 32768).
