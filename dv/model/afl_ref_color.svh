@@ -355,39 +355,49 @@ class afl_ref_color;
     return entry_value(curve, channel, index, fraction, bits, valid, interp, kind, negate);
   endfunction
 
-  // Lookup with a light address from FP32 x and normalization factor F
-  static function longint light_lookup(
-      afl_curve curve, int unsigned channel, bit [31:0] x, bit [31:0] norm, bit interp, bit mirror,
-      afl_curve_result_e kind, bit direct = 1'b0, bit direct_round = 1'b0);
-    bit negate = 1'b0;
-    bit at_end = 1'b0;
+  // Light address of FP32 x with normalization factor F: U, or the end of the curve
+  static function void light_address(bit [31:0] x, bit [31:0] norm, bit mirror, output bit negate,
+                                     output bit at_end, output longint unsigned light);
     bit [31:0] magnitude = x;
     bit sign;
     longint unsigned significand;
     int exponent;
     bit [127:0] product;
-    longint unsigned light;
-    int top;
-    int unsigned index;
-    longint unsigned fraction;
+    negate = 1'b0;
+    at_end = 1'b0;
+    light  = 0;
     if (f32_is_nan(x)) magnitude = 32'h0000_0000;
     else if (x[31]) begin
       magnitude = mirror ? {1'b0, x[30:0]} : 32'h0000_0000;
       negate = mirror;
     end
-    if (f32_is_inf(magnitude)) at_end = 1'b1;
-    else begin
-      f32_decode(magnitude, sign, significand, exponent);
-      product = 128'(significand) * 128'(norm);
-      if (exponent >= 0) begin
-        if (exponent > 40) at_end = product != 0;
-        else product = product << exponent;
-      end else begin
-        product = exponent < -120 ? 0 : product >> (-exponent);
-      end
-      if (product >= 128'h1_0000_0000) at_end = 1'b1;
-      light = longint'(product[63:0]);
+    if (f32_is_inf(magnitude)) begin
+      at_end = 1'b1;
+      return;
     end
+    f32_decode(magnitude, sign, significand, exponent);
+    product = 128'(significand) * 128'(norm);
+    if (exponent >= 0) begin
+      if (exponent > 40) at_end = product != 0;
+      else product = product << exponent;
+    end else begin
+      product = exponent < -120 ? 0 : product >> (-exponent);
+    end
+    if (product >= 128'h1_0000_0000) at_end = 1'b1;
+    light = longint'(product[63:0]);
+  endfunction
+
+  // Lookup with a light address from FP32 x and normalization factor F
+  static function longint light_lookup(
+      afl_curve curve, int unsigned channel, bit [31:0] x, bit [31:0] norm, bit interp, bit mirror,
+      afl_curve_result_e kind, bit direct = 1'b0, bit direct_round = 1'b0);
+    bit negate;
+    bit at_end;
+    longint unsigned light;
+    int top;
+    int unsigned index;
+    longint unsigned fraction;
+    light_address(x, norm, mirror, negate, at_end, light);
     if (at_end) begin
       index = curve.size - 1;
       fraction = 0;
@@ -404,6 +414,40 @@ class afl_ref_color;
                     20, index, fraction);
     end
     return entry_value(curve, channel, index, fraction, 20, CURVE_ENTRIES, interp, kind, negate);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Direct transfer selection
+
+  // PQ stage: p = floor(U / 256), 2^24 at the end, negated when mirrored
+  static function longint direct_pq(bit [31:0] x, bit [31:0] norm, bit mirror);
+    bit negate;
+    bit at_end;
+    longint unsigned light;
+    longint p;
+    light_address(x, norm, mirror, negate, at_end, light);
+    p = at_end ? 64'sd1 <<< 24 : longint'(light >> 8);
+    return negate ? -p : p;
+  endfunction
+
+  // Inverse PQ stage: RNE(m S / 2^24) to FP32 with the magnitude m of the code address
+  static function bit [31:0] direct_inverse_pq(longint value, bit [15:0] scale, bit mirror);
+    bit negate = value < 0 && mirror;
+    longint magnitude = value >= 0 ? value : (mirror ? -value : 0);
+    bit sign;
+    longint unsigned significand;
+    int exponent;
+    bit [31:0] result;
+    if (afl_fp16::is_nan(scale) || afl_fp16::is_inf(scale)) result = widen(scale);
+    else begin
+      afl_fp16::decode(scale, sign, significand, exponent);
+      result = round32(sign, 128'(magnitude) * 128'(significand), exponent - 24);
+    end
+    if (negate) result[31] = ~result[31];
+
+    // a zero result is +0, mirrored or not
+    if (result[30:0] == 0) result = 32'h0000_0000;
+    return result;
   endfunction
 
   // ------------------------------------------------------------------
@@ -464,6 +508,12 @@ class afl_ref_color;
     value[2] = saturate((value[2] * g + 32768) >>> 16, P_WIDTH);
   endfunction
 
+  // A finite FP16 of magnitude below threshold 2^-13 becomes +0
+  static function bit [15:0] noise_floor(bit [15:0] h, bit [5:0] threshold);
+    if (afl_fp16::is_nan(h) || afl_fp16::is_inf(h)) return h;
+    return afl_color_math::abs_below(h, threshold) ? 16'h0000 : h;
+  endfunction
+
   // ------------------------------------------------------------------
   // Input colour of one source pixel
 
@@ -513,16 +563,20 @@ class afl_ref_color;
 
     // PQ domain
     if (color.fitp_lut_en) begin
-      for (int c = 0; c < 3; c++)
-      fixed[c] = light_lookup(
-          job.color.fitp,
-          c,
-          light[c],
-          color.fitp_fp_norm,
-          color.fitp_interp,
-          color.fitp_mirror,
-          CURVE_P
-      );
+      for (int c = 0; c < 3; c++) begin
+        if (color.fitp_tfsel == 2'd2)
+          fixed[c] = direct_pq(light[c], color.fitp_fp_norm, color.fitp_mirror);
+        else
+          fixed[c] = light_lookup(
+              job.color.fitp,
+              c,
+              light[c],
+              color.fitp_fp_norm,
+              color.fitp_interp,
+              color.fitp_mirror,
+              CURVE_P
+          );
+      end
       if (color.fitp_csc1_en) begin
         for (int c = 0; c < 3; c++) result[c] = fixed_matrix(color.fitp_csc1, c, fixed, P_WIDTH);
         fixed = result;
@@ -533,23 +587,28 @@ class afl_ref_color;
         fixed = result;
       end
       if (color.bitp_lut_en)
-        for (int c = 0; c < 3; c++)
-        light[c] = 32'(code_lookup(
-            job.color.bitp,
-            c,
-            fixed[c],
-            24,
-            CURVE_ENTRIES,
-            color.bitp_interp,
-            color.bitp_mirror,
-            CURVE_FP32
-        ));
+        for (int c = 0; c < 3; c++) begin
+          if (color.bitp_tfsel == 2'd2)
+            light[c] = direct_inverse_pq(fixed[c], color.bitp_fp_scale, color.bitp_mirror);
+          else
+            light[c] = 32'(code_lookup(
+                job.color.bitp,
+                c,
+                fixed[c],
+                24,
+                CURVE_ENTRIES,
+                color.bitp_interp,
+                color.bitp_mirror,
+                CURVE_FP32
+            ));
+        end
     end
 
     // LMS to RGB, or the plain rounding to FP16
     for (int c = 0; c < 3; c++) begin
       if (color.bitp_csc1_en) begin
         pixel[c] = 16'(float_matrix(color.bitp_csc1, c, light, 1'b1));
+        pixel[c] = noise_floor(pixel[c], color.bitp_noise_threshold);
         warn_bitp_csc1 |= flags(pixel[c]);
         pixel[c] = afl_fp16::special(pixel[c], slot.fp16_mode);
       end else pixel[c] = narrow(light[c]);
@@ -637,6 +696,12 @@ class afl_ref_color;
         for (int c = 0; c < 3; c++) result[c] = fixed_matrix(color.ocsc1, c, fixed);
         fixed = result;
       end
+    end
+
+    // FP16 bits taken as U0.16 codes
+    if (!is_fixed && color.input_u16 && job.out_format != FMT_RGBA16F) begin
+      for (int c = 0; c < 3; c++) fixed[c] = longint'(half[c]);
+      is_fixed = 1'b1;
     end
 
     // clamps
