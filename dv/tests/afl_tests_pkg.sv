@@ -28,6 +28,7 @@ package afl_tests_pkg;
   `include "afl_tap10_tests.svh"
   `include "afl_yuv_filter_tests.svh"
   `include "afl_out_tests.svh"
+  `include "afl_color_direct_tests.svh"
 `endif
 
   function automatic void afl_register_tests();
@@ -122,6 +123,12 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_out_yuv_ffmpeg_test)
     `AFL_ADD_TEST(afl_out_write_weights_test)
     `AFL_ADD_TEST(afl_out_config_test)
+    `AFL_ADD_TEST(afl_color_direct_model_test)
+    `AFL_ADD_TEST(afl_color_direct_random_test)
+    `AFL_ADD_TEST(afl_color_direct_corners_test)
+    `AFL_ADD_TEST(afl_color_noise_threshold_test)
+    `AFL_ADD_TEST(afl_color_out_u16_test)
+    `AFL_ADD_TEST(afl_color_direct_config_test)
 `endif
   endfunction
 
