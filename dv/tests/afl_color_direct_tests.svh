@@ -75,6 +75,24 @@ class afl_direct_stim;
 
 endclass
 
+// Each job is judged on its own writes: a failed job's bytes become the next job's starting point
+virtual class afl_color_direct_test extends afl_color_test;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  function void take_memory();
+    env.mem.snapshot(sb.image.expected);
+  endfunction
+
+  task run_fresh_job(afl_job job);
+    take_memory();
+    run_color_job(job);
+  endtask
+
+endclass
+
 // ----------------------------------------------------------------------
 // The new model arithmetic against values worked out from the specification
 
@@ -237,6 +255,7 @@ class afl_color_direct_random_test extends afl_color_random_test;
         afl_direct_stim::code_background(job);
         afl_direct_stim::code_clamps(job.color);
       end
+      env.mem.snapshot(sb.image.expected);
       prepare(job);
       print_color(job);
       print_direct(job);
@@ -276,7 +295,7 @@ endclass
 // Direct PQ and inverse PQ on chosen FP16 values: the end of the light range, negative values
 // with and without mirroring, Inf and NaN, P values past 2^24, and every kind of scale
 
-class afl_color_direct_corners_test extends afl_color_test;
+class afl_color_direct_corners_test extends afl_color_direct_test;
   localparam int unsigned WIDTH = 48;
   localparam int unsigned HEIGHT = 12;
 
@@ -346,6 +365,7 @@ class afl_color_direct_corners_test extends afl_color_test;
   endfunction
 
   task run_direct(afl_job job, bit [15:0] values[$]);
+    take_memory();
     prepare(job);
     afl_direct_stim::fill_half_source(job, sb.image, values, WIDTH, HEIGHT);
     ring(job);
@@ -443,7 +463,7 @@ endclass
 // ----------------------------------------------------------------------
 // BitpCsc1NoiseThreshold: LMS to RGB results just below, at and just above T 2^-13
 
-class afl_color_noise_threshold_test extends afl_color_test;
+class afl_color_noise_threshold_test extends afl_color_direct_test;
   localparam int unsigned WIDTH = 40;
   localparam int unsigned HEIGHT = 10;
 
@@ -507,6 +527,7 @@ class afl_color_noise_threshold_test extends afl_color_test;
           $sformatf("threshold %0d", thresholds[i]), thresholds[i], 2'(i % 3)
       );
       threshold_values(thresholds[i] == 0 ? 6'd8 : thresholds[i], values);
+      take_memory();
       prepare(job);
       afl_direct_stim::fill_half_source(job, sb.image, values, WIDTH, HEIGHT);
       ring(job);
@@ -532,6 +553,7 @@ class afl_color_noise_threshold_test extends afl_color_test;
       foreach (values[v])
       if (!afl_fp16::is_nan(values[v]) && !afl_fp16::is_inf(values[v]))
         values[v] = afl_color_math::to_half(2.0 * afl_color_math::from_half(values[v]));
+      take_memory();
       prepare(job);
       afl_direct_stim::fill_half_source(job, sb.image, values, WIDTH, HEIGHT);
       ring(job);
@@ -656,7 +678,7 @@ endclass
 // ----------------------------------------------------------------------
 // The configuration check takes transfer selection 2 and still refuses 3
 
-class afl_color_direct_config_test extends afl_color_test;
+class afl_color_direct_config_test extends afl_color_direct_test;
   function new();
     super.new("color_direct_config");
   endfunction
@@ -690,13 +712,13 @@ class afl_color_direct_config_test extends afl_color_test;
         job.slots[s].color.fitp_tfsel = 2'd2;
         job.slots[s].color.bitp_tfsel = 2'd2;
       end
-    run_color_job(job);
+    run_fresh_job(job);
     job = chain_job("PQ direct only", 2);
     job.slots[1].color.fitp_tfsel = 2'd2;
-    run_color_job(job);
+    run_fresh_job(job);
     job = chain_job("inverse PQ direct only", 2);
     job.slots[0].color.bitp_tfsel = 2'd2;
-    run_color_job(job);
+    run_fresh_job(job);
 
     // selection 3 on either side of a random slot
     for (int unsigned side = 0; side < 2; side++) begin
@@ -706,7 +728,9 @@ class afl_color_direct_config_test extends afl_color_test;
       job.slots[0].color.fitp_tfsel = 2'd2;
       if (side) job.slots[slot].color.bitp_tfsel = 2'd3;
       else job.slots[slot].color.fitp_tfsel = 2'd3;
+      take_memory();
       run_config_error(job, ERR_RESERVED_ENUM, 1'b1, 3'(slot));
+      take_memory();
       run_small_job($sformatf("after selection 3 in slot %0d", slot));
     end
 
@@ -714,7 +738,9 @@ class afl_color_direct_config_test extends afl_color_test;
     job = chain_job("PQ direct without the inverse PQ", 2);
     job.slots[1].color.fitp_tfsel = 2'd2;
     job.slots[1].color.bitp_lut_en = 1'b0;
+    take_memory();
     run_config_error(job, ERR_COLOR_CHAIN, 1'b1, 3'd1);
+    take_memory();
     run_small_job("after the chain error");
   endtask
 endclass
