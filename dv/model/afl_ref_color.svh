@@ -443,10 +443,10 @@ class afl_ref_color;
       afl_fp16::decode(scale, sign, significand, exponent);
       result = round32(sign, 128'(magnitude) * 128'(significand), exponent - 24);
     end
-    if (negate) result[31] = ~result[31];
 
-    // a zero result is +0, mirrored or not
+    // a zero is +0 before the mirror, which can make it -0 as for a curve
     if (result[30:0] == 0) result = 32'h0000_0000;
+    if (negate) result[31] = ~result[31];
     return result;
   endfunction
 

@@ -151,7 +151,7 @@ class afl_color_direct_model_test extends afl_color_test;
     expect_value("inverse direct negative subnormal scale", afl_ref_color::direct_inverse_pq(
                  64'h100_0000, 16'h8001, 1'b0), 32'hB380_0000);
     expect_value("inverse direct -0 scale mirrored", afl_ref_color::direct_inverse_pq(
-                 -7, 16'h8000, 1'b1), 32'h0000_0000);
+                 -7, 16'h8000, 1'b1), 32'h8000_0000);
     expect_value("inverse direct NaN scale mirrored", afl_ref_color::direct_inverse_pq(
                  -5, 16'h7E01, 1'b1), 32'hFFC0_2000);
     expect_value("inverse direct -Inf scale", afl_ref_color::direct_inverse_pq(7, 16'hFC00, 1'b0),
