@@ -744,3 +744,25 @@ class afl_color_direct_config_test extends afl_color_direct_test;
     run_small_job("after the chain error");
   endtask
 endclass
+
+// ----------------------------------------------------------------------
+// OutGInputU16 beside TNR: the output takes the FP16 bits as codes, the TNR input is unchanged
+
+class afl_color_u16_tnr_test extends afl_tnr_model_test;
+  function new();
+    super.new("color_u16_tnr");
+  endfunction
+
+  virtual function void adjust_job(afl_job job, int unsigned frame);
+    job.color.input_u16 = 1'b1;
+    job.out_format = frame[0] ? FMT_A2R10G10B10 : FMT_A8B8G8R8;
+    job.round_mode = 2'($urandom_range(3, 0));
+    job.color.clamp_en = $urandom_range(1, 0);
+    afl_direct_stim::code_clamps(job.color);
+  endfunction
+
+  virtual task run();
+    run_chain("U16 output 64x40", 64, 40, 2, 1'b0);
+    run_chain("U16 output 64x40 FP16", 64, 40, 2, 1'b0, FMT_RGBA16F);
+  endtask
+endclass

@@ -129,6 +129,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_color_noise_threshold_test)
     `AFL_ADD_TEST(afl_color_out_u16_test)
     `AFL_ADD_TEST(afl_color_direct_config_test)
+    `AFL_ADD_TEST(afl_color_u16_tnr_test)
 `endif
   endfunction
 
