@@ -161,12 +161,13 @@ class afl_ref_color;
     return afl_fp16::round_scaled(sign, longint'(kept[63:0]) | longint'(sticky), scale + drop);
   endfunction
 
-  // FP32 to FP16, round to nearest even; 65520 and above give an infinity
+  // FP32 to FP16, round to nearest even; 65520 and above give an infinity, and a NaN keeps its
+  // sign and upper ten payload bits unless those are all zero
   static function bit [15:0] narrow(bit [31:0] f);
     bit sign;
     longint unsigned significand;
     int exponent;
-    if (f32_is_nan(f)) return {f[31], 5'h1F, 1'b1, f[21:13]};
+    if (f32_is_nan(f)) return {f[31], 5'h1F, f[22:13] == 0 ? 10'h200 : f[22:13]};
     if (f32_is_inf(f)) return {f[31], 15'h7C00};
     if (f[30:0] == 0) return {f[31], 15'd0};
     f32_decode(f, sign, significand, exponent);
@@ -690,6 +691,7 @@ class afl_ref_color;
             color.oetf_lut_mode == 2'd1,
             color.oetf_direct_round
         );
+        fixed[c] = fixed[c] < 0 ? 0 : (fixed[c] > 65535 ? 65535 : fixed[c]);
       end
       is_fixed = 1'b1;
       if (color.source == OUTHUB_OCSC1 && color.ocsc1_en) begin

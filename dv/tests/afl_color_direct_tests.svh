@@ -223,11 +223,37 @@ class afl_color_direct_model_test extends afl_color_test;
     expect_value("U16 on FP16 RGBA", {bytes[1], bytes[0]}, 16'h1234);
   endtask
 
+  // NaN narrowing, and OETF codes saturated before OCSC1
+  task check_narrow_and_oetf();
+    afl_ref_model model = new();
+    afl_job job = new_job("oetf");
+    afl_rgba_t pixel = '{16'hBC00, 16'h3C00, 16'h0000, 16'h3C00};
+    bit [7:0] bytes[8];
+    bit [7:0] lanes;
+    expect_value("narrow quiet NaN", afl_ref_color::narrow(32'h7FC0_0000), 16'h7E00);
+    expect_value("narrow signalling NaN", afl_ref_color::narrow(32'hFF80_2000), 16'hFC01);
+    expect_value("narrow NaN of low payload", afl_ref_color::narrow(32'h7F80_1FFF), 16'h7E00);
+    expect_value("narrow NaN payload", afl_ref_color::narrow(32'hFFD5_4000), 16'hFEAA);
+    job.out_format = afl_yuv_format::code(16, 1'b1, YUV_444);
+    job.color.oetf_en = 1'b1;
+    job.color.oetf_mirror = 1'b1;
+    job.color.oetf_fp_norm = 32'h8000_0000;
+    job.color.ocsc1_en = 1'b1;
+    job.color.ocsc1[3] = 1000;
+    job.color.source = OUTHUB_OCSC1;
+    foreach (job.color.oetf.value[c, i]) job.color.oetf.value[c][i] = 16'h8000;
+    model.color.start_job(job);
+    model.color.out_pixel(model, job, pixel, bytes, lanes);
+    expect_value("mirrored OETF code saturated", model.yuv_codes[0], 1000);
+    expect_value("OETF code", model.yuv_codes[1], 16'h8000);
+  endtask
+
   virtual task run();
     check_direct_pq();
     check_direct_inverse();
     check_threshold();
     check_input_u16();
+    check_narrow_and_oetf();
   endtask
 endclass
 
@@ -457,6 +483,58 @@ class afl_color_direct_corners_test extends afl_color_direct_test;
     job.out_format = FMT_A8R8G8B8;
     job.slots[0].color.bitp_csc1_en = 1'b1;
     run_direct(job, values);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------
+// A mirrored OETF saturates its negative codes to 0 before OCSC1, whose offsets then show it
+
+class afl_color_oetf_mirror_test extends afl_color_direct_test;
+  localparam int unsigned WIDTH = 48;
+  localparam int unsigned HEIGHT = 12;
+
+  function new();
+    super.new("color_oetf_mirror");
+  endfunction
+
+  function afl_job mirror_job(string job_name, bit mirror, bit [9:0] out_format);
+    afl_job job = new_job(job_name);
+    afl_out_color color = job.color;
+    job.make_copy(WIDTH, HEIGHT, FMT_RGBA16F);
+    job.out_format = out_format;
+    job.round_mode = 2'($urandom_range(2, 0));
+    color.oetf_en = 1'b1;
+    color.oetf_mirror = mirror;
+    color.oetf_interp = $urandom_range(1, 0);
+    color.oetf_fp_norm = $urandom_range(1, 0) ? 32'h8000_0000 : afl_color_stim::random_norm();
+    afl_color_stim::random_curve(color.oetf, 1'b0, 1'b1);
+    color.ocsc1_en = 1'b1;
+    color.source   = OUTHUB_OCSC1;
+    afl_color_stim::random_matrix(color.ocsc1, 1'b1);
+    for (int i = 3; i < 12; i += 4) color.ocsc1[i] = $urandom_range(20000, 0);
+    return job;
+  endfunction
+
+  virtual task run();
+    bit [15:0] values[$];
+    afl_color_direct_corners_test::light_values(values);
+    for (int unsigned mirror = 0; mirror < 2; mirror++) begin
+      bit [9:0] formats[2] = '{FMT_A2R10G10B10, FMT_A8R8G8B8};
+      foreach (formats[f]) begin
+        afl_job job = mirror_job(
+            $sformatf(
+                "OETF mirror %0d, OCSC1, format %0d", mirror, formats[f]
+            ),
+            1'(mirror),
+            formats[f]
+        );
+        take_memory();
+        prepare(job);
+        afl_direct_stim::fill_half_source(job, sb.image, values, WIDTH, HEIGHT);
+        ring(job);
+        finish_color_job(job);
+      end
+    end
   endtask
 endclass
 
