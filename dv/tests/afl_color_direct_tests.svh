@@ -824,6 +824,62 @@ class afl_color_direct_config_test extends afl_color_direct_test;
 endclass
 
 // ----------------------------------------------------------------------
+// The PQ curves are fetched while every slot takes the direct selection: a read error on either
+// ends the job in TABLE_BUS
+
+class afl_color_direct_tables_test extends afl_color_direct_test;
+  function new();
+    super.new("color_direct_tables");
+  endfunction
+
+  function afl_job all_direct_job(string job_name);
+    afl_job job = new_job(job_name);
+    job.make_copy(32, 8, FMT_A8R8G8B8);
+    for (int unsigned s = 1; s < 3; s++) begin
+      job.make_layer(s, FMT_A8R8G8B8, 16, 8, 0, 0, 4 * s, 0, 16, 8);
+      job.source_over(s);
+    end
+    foreach (job.slots[s])
+    if (job.slots[s].enable) begin
+      afl_slot_color color = job.slots[s].color;
+      color.fitp_lut_en = 1'b1;
+      color.bitp_lut_en = 1'b1;
+      color.fitp_tfsel = 2'd2;
+      color.bitp_tfsel = 2'd2;
+      color.fitp_mirror = $urandom_range(1, 0);
+      color.bitp_mirror = $urandom_range(1, 0);
+      color.fitp_fp_norm = afl_color_stim::random_norm();
+      color.bitp_fp_scale = afl_direct_stim::random_scale();
+    end
+    afl_color_stim::random_curve(job.color.fitp, 1'b0, 1'b1);
+    afl_color_stim::random_curve(job.color.bitp, 1'b1, 1'b0, 4.0);
+    return job;
+  endfunction
+
+  virtual task run();
+    for (int unsigned inverse = 0; inverse < 2; inverse++) begin
+      afl_job   job = all_direct_job(inverse ? "inverse PQ curve error" : "PQ curve error");
+      afl_curve curve = inverse ? job.color.bitp : job.color.fitp;
+      take_memory();
+      job.place(heap);
+      job.load(sb.image);
+      job.add_descriptor_guard(env.mem);
+      afl_color_tables::add_guards(job, env.mem);
+      job.print();
+      env.mem.add_rd_error({curve.name, " curve end"},
+                           afl_addr_t'(curve.addr + curve.bytes() - 1024), 1024, AFL_RESP_DECERR);
+      ring(job);
+      check_report(job, END_BUS, ERR_TABLE_BUS, 1'b0, 3'd0);
+      env.mem.wait_idle(20000);
+      sb.check(job.name);
+      check_irq(IRQ_ERROR);
+      env.mem.clear_errors();
+      run_fresh_job(all_direct_job(inverse ? "after the inverse PQ error" : "after the PQ error"));
+    end
+  endtask
+endclass
+
+// ----------------------------------------------------------------------
 // OutGInputU16 beside TNR: the output takes the FP16 bits as codes, the TNR input is unchanged
 
 class afl_color_u16_tnr_test extends afl_tnr_model_test;
