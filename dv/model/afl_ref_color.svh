@@ -321,7 +321,7 @@ class afl_ref_color;
             ) || afl_fp16::is_inf(
                 next
             ))
-          single = afl_fp16::is_nan(first) ? FP32_NAN : widen(first);
+          single = widen(first);
         else begin
           blend = (128'(signed'(scaled_half(first))) <<< bits) +
               128'(signed'(scaled_half(next) - scaled_half(first))) * 128'(signed'(r));
