@@ -880,6 +880,84 @@ class afl_color_direct_tables_test extends afl_color_direct_test;
 endclass
 
 // ----------------------------------------------------------------------
+// NaN curve entries keep their sign and payload through the FP16 rounding, and FP16 sources pass
+
+class afl_color_nan_payload_test extends afl_color_direct_test;
+  function new();
+    super.new("color_nan_payload");
+  endfunction
+
+  // NaN of either sign with a payload that has the quiet bit or not
+  static function bit [15:0] random_nan();
+    bit [9:0] payload = 10'($urandom_range(1023, 1));
+    return {1'($urandom()), 5'h1F, payload};
+  endfunction
+
+  // Every few entries a NaN, an infinity now and then, finite values between them
+  static function void nan_curve(afl_curve curve);
+    afl_color_stim::random_curve(curve, 1'b1, 1'b0, 2.0);
+    foreach (curve.value[c, i]) begin
+      if ($urandom_range(3, 0) == 0) curve.value[c][i] = random_nan();
+      else if ($urandom_range(15, 0) == 0) curve.value[c][i] = {1'($urandom()), 15'h7C00};
+    end
+  endfunction
+
+  function afl_job nan_job(string job_name, bit [9:0] source);
+    afl_job job = new_job(job_name);
+    job.make_copy(64, 16, source);
+    job.out_format = FMT_RGBA16F;
+    job.out_fp16_mode = 2'd0;
+    job.slots[0].fp16_mode = 2'd0;
+    return job;
+  endfunction
+
+  virtual task run();
+    afl_job job;
+    bit [15:0] values[$];
+
+    // EOTF entries straight to the output rounding, with and without mirroring
+    for (int unsigned mirror = 0; mirror < 2; mirror++) begin
+      job = nan_job($sformatf("EOTF NaN entries, mirror %0d", mirror), FMT_A2R10G10B10);
+      job.slots[0].color.eotf_en = 1'b1;
+      job.slots[0].color.eotf_mirror = 1'(mirror);
+      job.slots[0].color.eotf_interp = $urandom_range(1, 0);
+      job.slots[0].color.fmt_mat_en = 1'(mirror);
+      for (int i = 3; i < 12; i += 4) job.slots[0].color.fmt_mat[i] = -20000;
+      nan_curve(job.slots[0].color.eotf);
+      run_fresh_job(job);
+    end
+
+    // inverse PQ entries behind the direct PQ and behind the PQ curve
+    for (int unsigned direct = 0; direct < 2; direct++) begin
+      job = nan_job($sformatf("inverse PQ NaN entries, PQ selection %0d", direct ? 2 : 0),
+                    FMT_A8R8G8B8);
+      job.slots[0].color.fitp_lut_en = 1'b1;
+      job.slots[0].color.fitp_tfsel = direct ? 2'd2 : 2'd0;
+      job.slots[0].color.fitp_mirror = 1'b1;
+      job.slots[0].color.fitp_fp_norm = 32'h8000_0000;
+      job.slots[0].color.bitp_lut_en = 1'b1;
+      job.slots[0].color.bitp_mirror = 1'b1;
+      job.slots[0].color.bitp_interp = $urandom_range(1, 0);
+      job.slots[0].color.bitp_csc0_en = 1'b1;
+      afl_slot_color::set_identity(job.slots[0].color.bitp_csc0);
+      for (int i = 3; i < 12; i += 4) job.slots[0].color.bitp_csc0[i] = -128 * 65536;
+      afl_color_stim::random_curve(job.color.fitp, 1'b0, 1'b1);
+      nan_curve(job.color.bitp);
+      run_fresh_job(job);
+    end
+
+    // FP16 source NaNs through no stage at all
+    for (int i = 0; i < 31; i++) values.push_back(i % 2 ? random_nan() : job.random_half());
+    job = nan_job("FP16 source NaNs", FMT_RGBA16F);
+    take_memory();
+    prepare(job);
+    afl_direct_stim::fill_half_source(job, sb.image, values, 64, 16);
+    ring(job);
+    finish_color_job(job);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------
 // OutGInputU16 beside TNR: the output takes the FP16 bits as codes, the TNR input is unchanged
 
 class afl_color_u16_tnr_test extends afl_tnr_model_test;

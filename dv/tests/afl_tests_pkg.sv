@@ -132,6 +132,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_color_u16_tnr_test)
     `AFL_ADD_TEST(afl_color_oetf_mirror_test)
     `AFL_ADD_TEST(afl_color_direct_tables_test)
+    `AFL_ADD_TEST(afl_color_nan_payload_test)
 `endif
   endfunction
 
