@@ -1,5 +1,6 @@
 // Bound assertion checkers (simulation only)
 rtl/common/afl_arb_chk.sv
+rtl/common/afl_arb_wrr_chk.sv
 rtl/common/afl_fifo_chk.sv
 rtl/common/afl_ram_1r1w_chk.sv
 rtl/common/afl_skid_chk.sv

@@ -45,6 +45,18 @@ bind afl_arb_wrr afl_arb_chk #(
     .grant(grant)
 );
 
+bind afl_arb_wrr afl_arb_wrr_chk #(
+    .N(N),
+    .WEIGHT_WIDTH(WEIGHT_WIDTH)
+) u_afl_arb_wrr_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .req    (req),
+    .advance(advance),
+    .weight (weight),
+    .grant  (grant)
+);
+
 bind afl_ram_1r1w afl_ram_1r1w_chk #(
     .DEPTH(DEPTH)
 ) u_afl_ram_1r1w_chk (

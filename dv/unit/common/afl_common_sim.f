@@ -30,5 +30,6 @@ rtl/common/afl_delay.sv
 rtl/common/afl_fifo_chk.sv
 rtl/common/afl_skid_chk.sv
 rtl/common/afl_arb_chk.sv
+rtl/common/afl_arb_wrr_chk.sv
 rtl/common/afl_ram_1r1w_chk.sv
 rtl/common/afl_common_bind.sv
