@@ -26,7 +26,7 @@ geometry, positions within 1/64 pixel            99.9 %       100.000 % perspect
 scale rate, 1:1 down to 2:1, any tap count       4 px/clk     5 taps at 2:1: 1.175; 10 taps: 0.923 at 1:1,     ``make test`` (perf_scale, perf_tap10)
                                                               0.811 at 2:1
 scale rate at 4:1                                >= 2 px/clk  5 taps: 0.300; 10 taps: 0.248                    ``make test`` (perf_scale, perf_tap10)
-TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit testbench, 1.86 at the top      ``make test`` (tb_afl_tnr, tnr_perf)
+TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit testbench, 1.99 at the top      ``make test`` (tb_afl_tnr, tnr_perf)
 600 MHz, unit by unit (synthesis estimate)       >= 0 ps      10 of 13 large units meet; see below             ``make synth-large-<unit>``, ``make synth``
 ================================================ ============ ================================================ ==========================================
 
@@ -51,9 +51,12 @@ TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit t
   reads then set the rate. ``perf_scale`` gives one 5-tap layer 1.175 pixels
   per clock at 2:1 and 0.300 at 4:1; ``perf_tap10`` gives one layer with
   10x10 taps 0.923 at 1:1, 0.811 at 2:1 and 0.248 at 4:1.
-* TNR reads about 11 bytes a pixel at the top level, so a 1:1 TNR job is bound
-  by the read bus; in its unit testbench the intake waits on the walk two
-  tiles back.
+* TNR at the top level is bound by the read bus: ``tnr_perf`` reads 11.3
+  bytes a pixel (source 4, previous frame 4.4, previous alpha 2.1, apron 0.9)
+  and the R channel is busy on 97 % of the clocks, which at 24 bytes a clock
+  (a quarter withheld) caps the rate near 2.1 pixels per clock. Source fills
+  then take 406 clocks on average, as they queue behind the TNR reads. In its
+  unit testbench the intake waits on the walk two tiles back.
 * Mesh warps: the whole block gives 2.035, 3.584 and 3.704 pixels per clock
   at spacings 1, 4 and 16 without read stalls (``perf_warp``), against 2.31,
   3.97 and 3.97 from the geometry engine's own testbench, which reads only
@@ -71,12 +74,9 @@ Not built yet
 * The resampler's strip-buffer path. The 10-tap filters are built on the
   footprint path instead, as wide pairs of footprints and two row groups per
   lane, which is why downscales stay below the target rates above.
-* Direct transfer selections of the PQ stages (``FitpLutTfsel`` or
-  ``BitpLutTfsel`` 2) give FEATURE. ``BitpCsc1NoiseThreshold`` and
-  ``OutGInputU16`` are read and not used.
-* TNR output formats other than the four ARGB8 orders and A2R10G10B10, and the
-  reference's AlphaSmooth, fast recover, legacy and 8-bit power-save options
-  (FEATURE).
+* TNR output formats other than the four ARGB8 orders and A2R10G10B10
+  (FORMAT): the reference's TNR output can be any pixel format, YUV with its
+  chroma siting included, and its previous frame is then read in that format.
 * Coverage, formal proofs, place and route and equivalence checks.
 
 Weaknesses found by reasoning or review
@@ -88,11 +88,6 @@ Weaknesses found by reasoning or review
 * After an abort or error, passes already issued (up to two tiles ahead) still
   read their sources before the job completes, which delays the next job by a
   few thousand cycles.
-* The elaboration check passes with warnings: an X written by a function could
-  reach two-state logic (SV-217, in package functions that assign every field,
-  in the geometry, unpack and resampler units), and array reads that can pass
-  the array's end (SV-276, in the mesh fetch and point buffer and the TNR
-  walk). Neither is a refusal, and none of them has been reviewed one by one.
 * The resampler filters every lane from its own block: 560 multipliers of
   20 x 10 bits and five copies of the override coefficient store (60
   register-file macros, a third of whose width holds 20 bits) in the large
@@ -123,13 +118,29 @@ Weaknesses found by reasoning or review
   and -1,967 ps in the netlist figures); the estimate assumes layout
   buffers them.
 * TNR's window RAMs take about 600 Kbit against the plan's 150 K.
-* The colour specification leaves four questions open, and the model follows
+* The colour specification leaves three questions open, and the model follows
   one reading of each: whether the FP32 overflow rule applies to the exact or
-  the rounded sum, the NaN payload after FP32, direct mode with an input of
-  1.0 or more, and whether lanes filled with the override colour count for
-  the colour-stage warnings.
-* The mutant table's rows predate most of the new code: four rows were drawn
-  on it, and the warp, filter, colour, YUV, TNR and output-format code has no
-  share of its own yet beyond those.
-* ``.ci/run`` takes about an hour on an 8-core machine, against an aim of
-  ten; the whole-top Verilator builds and the long top-level rows set it.
+  the rounded sum, direct mode with an input of 1.0 or more, and whether lanes
+  filled with the override colour count for the colour-stage warnings.
+* The input colour unit testbench bypasses every stage and starts no job, so
+  the curve store and its prefetch are exercised only by the top-level colour
+  tests (mutant M40 is caught by ``color_random``). The wider LMS to RGB
+  accumulator matters only for rounding ties and results of 2^33 or more, so
+  only ``tb_afl_mat34`` notices its removal.
+* ``out_write_weights`` judges the grants after a long AW stall on the
+  assumption that every client has a burst ready by then. A change of the
+  random draws gave a draw in which only the output client had bursts after
+  a stall, and the test reported 27 grants in a row for it although no other
+  client was waiting. The arbiter was right; its share rule is now also
+  asserted in a bound checker (``afl_arb_wrr_chk``), which sees the requests,
+  but the test's own judgement can still misfire under other draws.
+* Mutant M43 (TNR walk) is waived: it differs only when a job start or a
+  one-clock reset meets a quad in the walk's address stage, which the front
+  end and the reset rule never give. M39 is proved equivalent by eqy in about
+  ten processor-minutes, the longest row of ``make mutants``.
+* ``.ci/run`` takes about 48 minutes on an 8-core machine, against an aim of
+  ten: the simulator rows hold about 18,000 s of run time. The simulator's
+  compile cache keeps no image of the whole-top testbench, so every top-level
+  row compiles it again (about 2.5 s each). Verilator models are built at
+  -O0, so the ``tb_afl_out_color`` run under Verilator takes 75 s instead of
+  13 s.
