@@ -7,6 +7,10 @@ class afl_tnr_cfg;
   bit domain_en;
   bit temp_restrict;
   bit alpha_clip;
+  bit alpha_smooth;
+  bit fast_recover;
+  bit legacy;
+  bit power_save;
   bit [9:0] format = FMT_A8R8G8B8;
   bit [1:0] pad_mode;
   bit [1:0] round_mode = 2'd1;
@@ -14,6 +18,8 @@ class afl_tnr_cfg;
   bit [15:0] seed;
   // Mode 3 joins the random draw only where a test asks for it
   static bit allow_stochastic = 1'b0;
+  // The precision, smoothing and fast-recovery options join it the same way
+  static bit allow_options = 1'b0;
   bit alpha_round;
   bit beta_round;
   bit [2:0] src_sel;
@@ -34,6 +40,7 @@ class afl_tnr_cfg;
   int unsigned chroma_shift;
   bit [7:0] domain[12];
   bit [15:0] lut[9];
+  bit [15:0] recover_lut[9];
   bit [7:0] range_luma[64];
   bit [7:0] range_chroma[64];
 
@@ -86,6 +93,21 @@ class afl_tnr_cfg;
     foreach (lut[i]) lut[i] = 16'($urandom());
     foreach (range_luma[i]) range_luma[i] = 8'($urandom());
     foreach (range_chroma[i]) range_chroma[i] = 8'($urandom());
+    if (allow_options) randomize_options();
+  endfunction
+
+  // Each option at even odds, with a cap small enough for the recovery term to show
+  function void randomize_options();
+    alpha_smooth = $urandom_range(0, 1);
+    fast_recover = $urandom_range(0, 1);
+    legacy = $urandom_range(0, 1);
+    power_save = $urandom_range(0, 3) == 0;
+    if (fast_recover && $urandom_range(0, 3) != 0) begin
+      temp_restrict = 1'b1;
+      inc_cap = $urandom_range(0, 200);
+    end
+    foreach (recover_lut[i])
+    recover_lut[i] = $urandom_range(0, 3) == 0 ? 16'($urandom()) : 16'($urandom_range(0, 1100));
   endfunction
 
   function void pack(ref bit [7:0] descriptor[]);
@@ -98,6 +120,11 @@ class afl_tnr_cfg;
     afl_job::put(descriptor, D_TNR_ALPHATEMPRESTRICT, D_TNR_ALPHATEMPRESTRICT_LSB, 1,
                  temp_restrict);
     afl_job::put(descriptor, D_TNR_ALPHACLIP, D_TNR_ALPHACLIP_LSB, 1, alpha_clip);
+    afl_job::put(descriptor, D_TNR_ALPHASMOOTH, D_TNR_ALPHASMOOTH_LSB, 1, alpha_smooth);
+    afl_job::put(descriptor, D_TNR_ALPHAFASTRECOVERLUTEN, D_TNR_ALPHAFASTRECOVERLUTEN_LSB, 1,
+                 fast_recover);
+    afl_job::put(descriptor, D_TNR_LEGACYMODEEN, D_TNR_LEGACYMODEEN_LSB, 1, legacy);
+    afl_job::put(descriptor, D_TNR_POWERSAVE8BEN, D_TNR_POWERSAVE8BEN_LSB, 1, power_save);
     afl_job::put(descriptor, D_TNR_TNROUTFORMAT, D_TNR_TNROUTFORMAT_LSB, 10, format);
     afl_job::put(descriptor, D_TNR_TNRBITDEPTHUPCONVMODE, D_TNR_TNRBITDEPTHUPCONVMODE_LSB, 2,
                  pad_mode);
@@ -124,6 +151,8 @@ class afl_tnr_cfg;
     foreach (domain[i])
     afl_job::put(descriptor, D_TNR_BILATERALDOMAINCOEFFTABLE + i, 0, 8, domain[i]);
     foreach (lut[i]) afl_job::put(descriptor, D_TNR_ALPHALUTVALUE + 2 * i, 0, 16, lut[i]);
+    foreach (recover_lut[i])
+    afl_job::put(descriptor, D_TNR_ALPHARECOVERLUTVALUE + 2 * i, 0, 16, recover_lut[i]);
     foreach (range_luma[i]) begin
       afl_job::put(descriptor, D_TNR_BILATERALRANGELUMATABLE + i, 0, 8, range_luma[i]);
       afl_job::put(descriptor, D_TNR_BILATERALRANGECHROMATABLE + i, 0, 8, range_chroma[i]);
@@ -140,36 +169,44 @@ class afl_tnr_cfg;
   endfunction
 
   function string describe();
-    return $sformatf(
-        "format %0d pad %0d round %0d src %0d blends %0d%0d range %0d domain %0d restrict %0d clip %0d rounds %0d%0d wL %0d mult %0d cap %0d iir %0d luma [%0d, %0d] chroma [%0d, %0d] beta %0d..%0d x1 %0d x2 %0d step %0d shifts %0d %0d",
-        format,
-        pad_mode,
-        round_mode,
-        src_sel,
-        alpha_blend,
-        beta_blend,
-        range_en,
-        domain_en,
-        temp_restrict,
-        alpha_clip,
-        alpha_round,
-        beta_round,
-        weight_luma,
-        multiplier,
-        inc_cap,
-        scale_iir,
-        min_luma,
-        max_luma,
-        min_chroma,
-        max_chroma,
-        beta_min,
-        beta_max,
-        beta_x1,
-        beta_x2,
-        beta_step,
-        luma_shift,
-        chroma_shift
-    );
+    string recovery = fast_recover ? $sformatf(" recover lut %p", recover_lut) : "";
+    return {
+      $sformatf(
+          "format %0d pad %0d round %0d src %0d blends %0d%0d range %0d domain %0d restrict %0d clip %0d rounds %0d%0d wL %0d mult %0d cap %0d iir %0d luma [%0d, %0d] chroma [%0d, %0d] beta %0d..%0d x1 %0d x2 %0d step %0d shifts %0d %0d smooth %0d recover %0d legacy %0d power save %0d",
+          format,
+          pad_mode,
+          round_mode,
+          src_sel,
+          alpha_blend,
+          beta_blend,
+          range_en,
+          domain_en,
+          temp_restrict,
+          alpha_clip,
+          alpha_round,
+          beta_round,
+          weight_luma,
+          multiplier,
+          inc_cap,
+          scale_iir,
+          min_luma,
+          max_luma,
+          min_chroma,
+          max_chroma,
+          beta_min,
+          beta_max,
+          beta_x1,
+          beta_x2,
+          beta_step,
+          luma_shift,
+          chroma_shift,
+          alpha_smooth,
+          fast_recover,
+          legacy,
+          power_save
+      ),
+      recovery
+    };
   endfunction
 endclass
 
@@ -182,6 +219,10 @@ class afl_ref_tnr;
   int current[][][3];
   int previous[][][3];
   int previous_alpha[][];
+
+  // Codes that enter the per-pixel steps, after the precision modes
+  int step_current[][][3];
+  int step_previous[][][3];
 
   // Composed FP16 value to a 16-bit code, ties to even
   static function int to_code(bit [15:0] half);
@@ -263,11 +304,94 @@ class afl_ref_tnr;
   endfunction
 
   function int cur(int x, int y, int c);
-    return current[clip(y, 0, height-1)][clip(x, 0, width-1)][c];
+    return step_current[clip(y, 0, height-1)][clip(x, 0, width-1)][c];
   endfunction
 
   function int prev(int x, int y, int c);
-    return previous[clip(y, 0, height-1)][clip(x, 0, width-1)][c];
+    return step_previous[clip(y, 0, height-1)][clip(x, 0, width-1)][c];
+  endfunction
+
+  static function int input_mask(afl_tnr_cfg cfg);
+    return cfg.power_save ? 'hFF00 : cfg.legacy ? 'hFFF0 : 'hFFFF;
+  endfunction
+
+  // Mask for s_c and o_c
+  static function int result_mask(afl_tnr_cfg cfg);
+    return cfg.legacy && !cfg.power_save ? 'hFFF0 : 'hFFFF;
+  endfunction
+
+  function void apply_precision(afl_tnr_cfg cfg);
+    int mask = input_mask(cfg);
+    step_current  = new[height];
+    step_previous = new[height];
+    for (int y = 0; y < height; y++) begin
+      step_current[y]  = new[width];
+      step_previous[y] = new[width];
+      for (int x = 0; x < width; x++)
+      for (int c = 0; c < 3; c++) begin
+        step_current[y][x][c]  = current[y][x][c] & mask;
+        step_previous[y][x][c] = previous[y][x][c] & mask;
+      end
+    end
+  endfunction
+
+  // Input codes of the stage that TnrSrcSel names, from a composed pixel
+  static function void source_codes(afl_job job, bit [2:0] source, afl_rgba_t pixel,
+                                    output int codes[3]);
+    afl_out_color color = job.color;
+    bit [15:0] half[3];
+    bit [31:0] light[3];
+    longint fixed[3];
+    longint mixed[3];
+    for (int c = 0; c < 3; c++) half[c] = pixel[c];
+
+    if (color.ocsc0_en) begin
+      for (int c = 0; c < 3; c++) light[c] = afl_ref_color::widen(pixel[c]);
+      for (int c = 0; c < 3; c++)
+      half[c] = afl_fp16::special(16'(afl_ref_color::float_matrix(color.ocsc0, c, light, 1'b1)),
+                                  job.out_fp16_mode);
+    end
+    if (source == OUTHUB_OCSC0 || !color.oetf_en) begin
+      for (int c = 0; c < 3; c++) codes[c] = to_code(half[c]);
+      return;
+    end
+
+    for (int c = 0; c < 3; c++) begin
+      bit [15:0] x = half[c];
+      if (!afl_fp16::is_nan(
+              x
+          ) && !afl_fp16::is_inf(
+              x
+          ) && afl_color_math::abs_below(
+              x, color.oetf_noise_threshold
+          ))
+        x = 16'h0000;
+      fixed[c] = afl_ref_color::light_lookup(
+          color.oetf,
+          c,
+          afl_ref_color::widen(
+              x
+          ),
+          color.oetf_fp_norm,
+          color.oetf_interp,
+          color.oetf_mirror,
+          CURVE_CODE,
+          color.oetf_lut_mode == 2'd1,
+          color.oetf_direct_round
+      );
+    end
+    if (source == OUTHUB_OCSC1 && color.ocsc1_en) begin
+      for (int c = 0; c < 3; c++) mixed[c] = afl_ref_color::fixed_matrix(color.ocsc1, c, fixed);
+      fixed = mixed;
+    end
+
+    // The specification gives no rule for codes outside 16 bits here, so tests must avoid them
+    for (int c = 0; c < 3; c++) begin
+      if (fixed[c] < 0 || fixed[c] > 65535)
+        afl_log::error("model", $sformatf(
+                       "TNR input code %0d of channel %0d lies outside 16 bits", fixed[c], c));
+      codes[c] = int'(fixed[c]);
+    end
   endfunction
 
   function int bilateral(afl_tnr_cfg cfg, int x, int y, int c);
@@ -303,19 +427,64 @@ class afl_ref_tnr;
     return sum > 65535 ? 65535 : int'(sum);
   endfunction
 
-  // Alpha and beta of one class, and the capped alpha e
-  function void alpha_beta(afl_tnr_cfg cfg, int m, int x, int y, bit luma, output int alpha,
-                           output int beta, output int e);
-    int calc_rule = cfg.alpha_round ? 1 : 0;
-    int beta_rule = cfg.beta_round ? 1 : 0;
+  // Weighted SAD level m at (x, y), which may lie outside the image
+  function int sad_level(afl_tnr_cfg cfg, int x, int y);
+    int wl = cfg.weight_luma;
+    int wc = wl > 32 ? 0 : (32 - wl) >> 1;
+    longint sad = 0;
+    for (int j = -1; j <= 1; j++) begin
+      for (int i = -1; i <= 1; i++) begin
+        int d[3];
+        for (int c = 0; c < 3; c++) begin
+          d[c] = (cur(x + i, y + j, c) >> 4) - (prev(x + i, y + j, c) >> 4);
+          if (d[c] < 0) d[c] = -d[c];
+        end
+        sad += wl * d[1] + wc * (d[0] + d[2]);
+      end
+    end
+    sad = (sad * cfg.multiplier) >> 8;
+    return sad > 4095 ? 4095 : int'(sad);
+  endfunction
+
+  static function int lut_alpha(afl_tnr_cfg cfg, int m);
+    int rule = cfg.alpha_round ? 1 : 0;
     int k = m >> 9;
     int f = m % 512;
     int low = cfg.lut[k] & 16'h07FF;
     int high = cfg.lut[k+1] & 16'h07FF;
-    int a0 = low + int'(round_shift(longint'(high - low) * f, 9, calc_rule));
-    int b;
-    if (a0 > 1024) a0 = 1024;
-    b = a0;
+    int a0 = low + int'(round_shift(longint'(high - low) * f, 9, rule));
+    return a0 > 1024 ? 1024 : a0;
+  endfunction
+
+  // a0 of step 2, smoothed over the neighbours on the row when AlphaSmooth is set
+  function int step_alpha(afl_tnr_cfg cfg, int x, int y);
+    int centre = lut_alpha(cfg, sad_level(cfg, x, y));
+    int sum;
+    if (!cfg.alpha_smooth) return centre;
+    sum = lut_alpha(cfg, sad_level(cfg, x - 1, y)) + 2 * centre +
+        lut_alpha(cfg, sad_level(cfg, x + 1, y));
+    return int'(round_shift(sum, 2, cfg.alpha_round ? 1 : 0));
+  endfunction
+
+  // Fast-recovery term for a previous alpha
+  static function int recovery(afl_tnr_cfg cfg, int previous_alpha);
+    int a = previous_alpha > 1024 ? 1024 : previous_alpha;
+    int k = a >> 7;
+    int f = a % 128;
+    int low = cfg.recover_lut[k] & 16'h07FF;
+    int high;
+    if (k == 8) return low;
+    high = cfg.recover_lut[k+1] & 16'h07FF;
+    return low + int'(round_shift(longint'(high - low) * f, 7, cfg.alpha_round ? 1 : 0));
+  endfunction
+
+  // Alpha and beta of one class from a0, and the capped alpha e
+  function void alpha_beta(afl_tnr_cfg cfg, int a0, int x, int y, bit luma, output int alpha,
+                           output int beta, output int e);
+    int calc_rule = cfg.alpha_round ? 1 : 0;
+    int beta_rule = cfg.beta_round ? 1 : 0;
+    int cap = cfg.inc_cap;
+    int b = a0;
     if (cfg.alpha_clip) begin
       int minimum = luma ? cfg.min_luma : cfg.min_chroma;
       int maximum = luma ? cfg.max_luma : cfg.max_chroma;
@@ -324,8 +493,8 @@ class afl_ref_tnr;
     end
     if (b > 1024) b = 1024;
     e = b;
-    if (cfg.temp_restrict && e > previous_alpha[y][x] + int'(cfg.inc_cap))
-      e = previous_alpha[y][x] + cfg.inc_cap;
+    if (cfg.fast_recover) cap += recovery(cfg, previous_alpha[y][x]);
+    if (cfg.temp_restrict && e > previous_alpha[y][x] + cap) e = previous_alpha[y][x] + cap;
     alpha = int'(round_shift(longint'(e) * cfg.scale_iir, 10, calc_rule));
     if (alpha > 1024) alpha = 1024;
     if (alpha >= int'(cfg.beta_x1)) beta = cfg.beta_max > 1024 ? 1024 : cfg.beta_max;
@@ -345,13 +514,12 @@ class afl_ref_tnr;
     int bits = cfg.format == FMT_A2R10G10B10 ? 10 : 8;
     int blend_rule = cfg.alpha_round ? 2 : 1;
     int spatial_rule = cfg.beta_round ? 2 : 1;
-    int wl = cfg.weight_luma;
-    int wc = wl > 32 ? 0 : (32 - wl) >> 1;
+    int mask = result_mask(cfg);
     unpack_previous(cfg, image);
+    apply_precision(cfg);
     for (int y = 0; y < height; y++) begin
       for (int x = 0; x < width; x++) begin
-        longint sad = 0;
-        int m;
+        int a0 = step_alpha(cfg, x, y);
         int alpha[2];
         int beta[2];
         int stored;
@@ -360,44 +528,32 @@ class afl_ref_tnr;
         bit [31:0] word;
         afl_addr_t address;
 
-        // weighted SAD
-        for (int j = -1; j <= 1; j++) begin
-          for (int i = -1; i <= 1; i++) begin
-            int d[3];
-            for (int c = 0; c < 3; c++) begin
-              d[c] = (cur(x + i, y + j, c) >> 4) - (prev(x + i, y + j, c) >> 4);
-              if (d[c] < 0) d[c] = -d[c];
-            end
-            sad += wl * d[1] + wc * (d[0] + d[2]);
-          end
-        end
-        sad = (sad * cfg.multiplier) >> 8;
-        m   = sad > 4095 ? 4095 : int'(sad);
-
         // chroma, then luma
-        alpha_beta(cfg, m, x, y, 1'b0, alpha[0], beta[0], unused);
-        alpha_beta(cfg, m, x, y, 1'b1, alpha[1], beta[1], stored);
+        alpha_beta(cfg, a0, x, y, 1'b0, alpha[0], beta[0], unused);
+        alpha_beta(cfg, a0, x, y, 1'b1, alpha[1], beta[1], stored);
 
         // blends and output codes
         for (int c = 0; c < 3; c++) begin
           int luma = c == 1;
-          int centre = current[y][x][c];
+          int centre = step_current[y][x][c];
           int s = centre;
           int o;
           if (cfg.beta_blend)
             s = centre + int'(round_shift(
                 longint'(beta[luma]) * (bilateral(cfg, x, y, c) - centre), 10, spatial_rule
             ));
+          s &= mask;
           o = s;
           if (cfg.alpha_blend)
             o = s + int'(round_shift(
-                longint'(alpha[luma]) * (previous[y][x][c] - s), 10, blend_rule
+                longint'(alpha[luma]) * (step_previous[y][x][c] - s), 10, blend_rule
             ));
-          o = clip(o, 0, 65535);
+          o = clip(o, 0, 65535) & mask;
           if (cfg.round_mode == 2'd0) codes[c] = int'(longint'(o) * ((1 << bits) - 1) / 65535);
           else if (cfg.round_mode == 2'd3)
-            codes[c] =
-                afl_out_layout::stochastic_code(o, bits, afl_out_layout::noise(cfg.seed, x, y, c));
+            codes[c] = afl_out_layout::stochastic_code(
+                o, bits, afl_out_layout::noise(cfg.seed, x, y, c)
+            );
           else codes[c] = int'((2 * longint'(o) * ((1 << bits) - 1) + 65535) / 131070);
         end
 
