@@ -29,6 +29,33 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     if (r1 != 16776961 || e != 0 || lone != 65534)
       afl_log::error(name, $sformatf(
                      "TNR model: reciprocal of 1 gives %0d and a lone 65535 gives %0d", r1, lone));
+    check_recovery_examples();
+  endfunction
+
+  // Recovery terms worked by hand: half a step up and down under both roundings, and R_8
+  function void check_recovery_examples();
+    afl_tnr_cfg cfg = new();
+    int previous[5] = '{192, 192, 320, 320, 2047};
+    bit rounds[5] = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
+    int expected[5] = '{10, 11, 11, 10, 7};
+    foreach (cfg.recover_lut[i]) cfg.recover_lut[i] = 16'hF800;
+    cfg.recover_lut[1] = 16'd10;
+    cfg.recover_lut[2] = 16'hF80B;
+    cfg.recover_lut[3] = 16'd10;
+    cfg.recover_lut[8] = 16'd7;
+    foreach (previous[i]) begin
+      int term;
+      cfg.alpha_round = rounds[i];
+      term = afl_ref_tnr::recovery(cfg, previous[i]);
+      if (term != expected[i])
+        afl_log::error(name, $sformatf(
+                       "TNR model: recovery term of %0d under rounding %0d is %0d, expected %0d",
+                       previous[i],
+                       rounds[i],
+                       term,
+                       expected[i]
+                       ));
+    end
   endfunction
 
   // Mostly [0, 1.25), some negative, now and then Inf or NaN
@@ -109,8 +136,8 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     for (int y = 0; y < job.out_height; y++) begin
       tnr_model.current[y] = new[job.out_width];
       for (int x = 0; x < job.out_width; x++)
-      for (int c = 0; c < 3; c++)
-      tnr_model.current[y][x][c] = afl_ref_tnr::to_code(sb.model.composed[y*65536+x][c]);
+      afl_ref_tnr::source_codes(job, cfg.src_sel, sb.model.composed[y*65536+x],
+                                tnr_model.current[y][x]);
     end
     tnr_model.run(cfg, sb.image, written);
     tnr_model.apron(cfg, written, counts);
@@ -129,6 +156,10 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
   endfunction
 
   virtual function void placed(afl_job job, afl_tnr_cfg cfg);
+  endfunction
+
+  // and change the drawn TNR settings before they are packed
+  virtual function void adjust_settings(afl_tnr_cfg cfg, int unsigned frame);
   endfunction
 
   task run_chain(string label, int unsigned width, int unsigned height, int unsigned frames,
@@ -181,6 +212,7 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
         cfg.prev_alpha_addr = previous.alpha_addr;
       end
       cfg.apron_addr = apron_addr;
+      adjust_settings(cfg, frame);
       place_tnr(job, cfg);
       placed(job, cfg);
 
