@@ -434,10 +434,20 @@ class afl_tnr_config_test extends afl_tnr_test;
       afl_job::put(descriptor, D_OUT_OUTTRANSPOSE, D_OUT_OUTTRANSPOSE_LSB, 1, 1);
       "format YUV": afl_job::put(descriptor, D_TNR_TNROUTFORMAT, D_TNR_TNROUTFORMAT_LSB, 10, 67);
       "alpha smooth": afl_job::put(descriptor, D_TNR_ALPHASMOOTH, D_TNR_ALPHASMOOTH_LSB, 1, 1);
+      "fast recovery":
+      afl_job::put(descriptor, D_TNR_ALPHAFASTRECOVERLUTEN, D_TNR_ALPHAFASTRECOVERLUTEN_LSB, 1, 1);
+      "legacy mode": afl_job::put(descriptor, D_TNR_LEGACYMODEEN, D_TNR_LEGACYMODEEN_LSB, 1, 1);
+      "8-bit power save":
+      afl_job::put(descriptor, D_TNR_POWERSAVE8BEN, D_TNR_POWERSAVE8BEN_LSB, 1, 1);
       "apron pitch": afl_job::put(descriptor, D_TNR_APRONPITCH, 0, 32, 32);
       "alpha address": afl_job::put(descriptor, D_TNR_ALPHAADDR, 0, 32, tnr.alpha_addr[31:0] + 2);
       default: ;
     endcase
+
+    // The options are accepted, so a short apron pitch is the code to see
+    if (what == "alpha smooth" || what == "fast recovery" || what == "legacy mode" ||
+        what == "8-bit power save")
+      afl_job::put(descriptor, D_TNR_APRONPITCH, 0, 32, 32);
     foreach (descriptor[i]) sb.image.poke(afl_addr_t'(job.desc_addr + i), descriptor[i]);
     env.mem.clear_guards();
     job.add_descriptor_guard(env.mem);
@@ -458,7 +468,10 @@ class afl_tnr_config_test extends afl_tnr_test;
       run_case("sub-frame", ERR_TNR_CONFIG);
       run_case("target smaller than the image", ERR_TNR_CONFIG);
       run_case("format YUV", ERR_FORMAT);
-      run_case("alpha smooth", ERR_FEATURE);
+      run_case("alpha smooth", ERR_ALIGNMENT);
+      run_case("fast recovery", ERR_ALIGNMENT);
+      run_case("legacy mode", ERR_ALIGNMENT);
+      run_case("8-bit power save", ERR_ALIGNMENT);
       run_case("apron pitch", ERR_ALIGNMENT);
       run_case("alpha address", ERR_ALIGNMENT);
       run_tnr_job(copy_job("tnr after the checks", 96, 64), random_tnr_format());
