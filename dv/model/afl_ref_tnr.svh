@@ -385,13 +385,8 @@ class afl_ref_tnr;
       fixed = mixed;
     end
 
-    // The specification gives no rule for codes outside 16 bits here, so tests must avoid them
-    for (int c = 0; c < 3; c++) begin
-      if (fixed[c] < 0 || fixed[c] > 65535)
-        afl_log::error("model", $sformatf(
-                       "TNR input code %0d of channel %0d lies outside 16 bits", fixed[c], c));
-      codes[c] = int'(fixed[c]);
-    end
+    for (int c = 0; c < 3; c++)
+    codes[c] = int'(fixed[c] < 0 ? 0 : fixed[c] > 65535 ? 65535 : fixed[c]);
   endfunction
 
   function int bilateral(afl_tnr_cfg cfg, int x, int y, int c);

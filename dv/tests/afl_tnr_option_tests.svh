@@ -82,11 +82,11 @@ class afl_tnr_output_color_test extends afl_tnr_model_test;
     super.new("tnr_output_color");
   endfunction
 
-  // Near-identity OCSC0, so the composed [0, 1] values stay finite and raise no warning
+  // Near-identity OCSC0 with offsets that push some values below zero, all of them finite
   static function void gentle_matrix(output int matrix[12]);
     for (int i = 0; i < 12; i++) begin
       real value = (i % 4 == 3) ? afl_color_stim::random_real(
-          -0.1, 0.1
+          -0.3, 0.1
       ) : afl_color_stim::random_real(
           -0.5, 0.5
       );
@@ -95,17 +95,15 @@ class afl_tnr_output_color_test extends afl_tnr_model_test;
     end
   endfunction
 
-  // OCSC1 rows of non-negative weights summing to at most 1.0 and no offset. This keeps
-  // its codes inside 16 bits, where the TNR input is defined.
+  // OCSC1 rows whose sums run from below zero to past 1.0, so TNR's clamp of code inputs acts
   static function void mixing_matrix(output int matrix[12]);
-    for (int row = 0; row < 3; row++) begin
-      int unsigned left = 65536;
-      for (int column = 0; column < 3; column++) begin
-        int unsigned weight = $urandom_range(0, left);
-        matrix[4*row+column] = weight;
-        left -= weight;
-      end
-      matrix[4*row+3] = 0;
+    for (int i = 0; i < 12; i++) begin
+      real value = (i % 4 == 3) ? afl_color_stim::random_real(
+          -0.3, 0.3
+      ) : afl_color_stim::random_real(
+          -0.6, 0.9
+      );
+      matrix[i] = afl_color_math::to_s5_16(value);
     end
   endfunction
 
@@ -123,7 +121,7 @@ class afl_tnr_output_color_test extends afl_tnr_model_test;
     end
     color.oetf_lut_mode = 2'($urandom_range(0, 4) == 0);
     color.oetf_interp = $urandom_range(0, 3) != 0;
-    color.oetf_mirror = 1'b0;
+    color.oetf_mirror = $urandom_range(0, 1);
     color.oetf_direct_round = $urandom_range(0, 1);
     color.oetf_noise_threshold = $urandom_range(0, 1) ? 6'($urandom()) : 6'd0;
     color.oetf_fp_norm = afl_color_stim::random_norm();
