@@ -224,6 +224,10 @@ class afl_ref_tnr;
   int step_current[][][3];
   int step_previous[][][3];
 
+  // Pixels of the last job where smoothing changed a0, and where the recovery term raised e
+  int unsigned smoothed;
+  int unsigned recovered;
+
   // Composed FP16 value to a 16-bit code, ties to even
   static function int to_code(bit [15:0] half);
     int exponent = half[14:10];
@@ -458,7 +462,9 @@ class afl_ref_tnr;
     if (!cfg.alpha_smooth) return centre;
     sum = lut_alpha(cfg, sad_level(cfg, x - 1, y)) + 2 * centre +
         lut_alpha(cfg, sad_level(cfg, x + 1, y));
-    return int'(round_shift(sum, 2, cfg.alpha_round ? 1 : 0));
+    sum = int'(round_shift(sum, 2, cfg.alpha_round ? 1 : 0));
+    if (sum != centre) smoothed++;
+    return sum;
   endfunction
 
   // Fast-recovery term for a previous alpha
@@ -489,6 +495,8 @@ class afl_ref_tnr;
     if (b > 1024) b = 1024;
     e = b;
     if (cfg.fast_recover) cap += recovery(cfg, previous_alpha[y][x]);
+    if (cfg.temp_restrict && e > previous_alpha[y][x] + cfg.inc_cap && luma && cap > cfg.inc_cap)
+      recovered++;
     if (cfg.temp_restrict && e > previous_alpha[y][x] + cap) e = previous_alpha[y][x] + cap;
     alpha = int'(round_shift(longint'(e) * cfg.scale_iir, 10, calc_rule));
     if (alpha > 1024) alpha = 1024;
@@ -510,6 +518,8 @@ class afl_ref_tnr;
     int blend_rule = cfg.alpha_round ? 2 : 1;
     int spatial_rule = cfg.beta_round ? 2 : 1;
     int mask = result_mask(cfg);
+    smoothed  = 0;
+    recovered = 0;
     unpack_previous(cfg, image);
     apply_precision(cfg);
     for (int y = 0; y < height; y++) begin

@@ -140,6 +140,13 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
                                 tnr_model.current[y][x]);
     end
     tnr_model.run(cfg, sb.image, written);
+    if (cfg.alpha_smooth || cfg.fast_recover)
+      afl_log::info(name, $sformatf(
+                    "%s: smoothing changed a0 at %0d pixels, the recovery term raised the luma cap at %0d",
+                    job.name,
+                    tnr_model.smoothed,
+                    tnr_model.recovered
+                    ));
     tnr_model.apron(cfg, written, counts);
     if (written.first(address)) begin
       do begin
