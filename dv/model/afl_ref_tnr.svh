@@ -97,6 +97,7 @@ class afl_tnr_cfg;
   endfunction
 
   // Each option at even odds, with a cap small enough for the recovery term to show
+  // and, when smoothing, mostly a SAD and LUT that leave a0 below its 1024 limit
   function void randomize_options();
     alpha_smooth = $urandom_range(0, 1);
     fast_recover = $urandom_range(0, 1);
@@ -106,8 +107,15 @@ class afl_tnr_cfg;
       temp_restrict = 1'b1;
       inc_cap = $urandom_range(0, 200);
     end
+    if (alpha_smooth && $urandom_range(0, 3) != 0) spread_alpha();
     foreach (recover_lut[i])
     recover_lut[i] = $urandom_range(0, 3) == 0 ? 16'($urandom()) : 16'($urandom_range(0, 1100));
+  endfunction
+
+  // A low SAD multiplier and LUT values up to 1.0, so that a0 varies from pixel to pixel
+  function void spread_alpha();
+    multiplier = $urandom_range(1, 12);
+    foreach (lut[i]) lut[i] = {5'($urandom()), 11'($urandom_range(0, 1024))};
   endfunction
 
   function void pack(ref bit [7:0] descriptor[]);

@@ -37,7 +37,7 @@ virtual class afl_tnr_one_option_test extends afl_tnr_model_test;
     foreach (cfg.recover_lut[i]) cfg.recover_lut[i] = 16'($urandom_range(0, 1100));
     cfg.alpha_blend = 1'b1;
     case (option)
-      "smooth": cfg.multiplier = $urandom_range(16, 63);
+      "smooth": cfg.spread_alpha();
       "recover": begin
         cfg.temp_restrict = 1'b1;
         cfg.inc_cap = $urandom_range(0, 64);
