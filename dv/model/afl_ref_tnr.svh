@@ -236,6 +236,9 @@ class afl_ref_tnr;
   int unsigned smoothed;
   int unsigned recovered;
 
+  // Code inputs clamped to 16 bits since the count was last cleared
+  static int unsigned clamped = 0;
+
   // Composed FP16 value to a 16-bit code, ties to even
   static function int to_code(bit [15:0] half);
     int exponent = half[14:10];
@@ -397,8 +400,10 @@ class afl_ref_tnr;
       fixed = mixed;
     end
 
-    for (int c = 0; c < 3; c++)
-    codes[c] = int'(fixed[c] < 0 ? 0 : fixed[c] > 65535 ? 65535 : fixed[c]);
+    for (int c = 0; c < 3; c++) begin
+      if (fixed[c] < 0 || fixed[c] > 65535) clamped++;
+      codes[c] = int'(fixed[c] < 0 ? 0 : fixed[c] > 65535 ? 65535 : fixed[c]);
+    end
   endfunction
 
   function int bilateral(afl_tnr_cfg cfg, int x, int y, int c);

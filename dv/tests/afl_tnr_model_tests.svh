@@ -133,12 +133,16 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     tnr_model.width = job.out_width;
     tnr_model.height = job.out_height;
     tnr_model.current = new[job.out_height];
+    afl_ref_tnr::clamped = 0;
     for (int y = 0; y < job.out_height; y++) begin
       tnr_model.current[y] = new[job.out_width];
       for (int x = 0; x < job.out_width; x++)
       afl_ref_tnr::source_codes(job, cfg.src_sel, sb.model.composed[y*65536+x],
                                 tnr_model.current[y][x]);
     end
+    if (afl_ref_tnr::clamped != 0)
+      afl_log::info(name, $sformatf(
+                    "%s: %0d TNR input codes clamped", job.name, afl_ref_tnr::clamped));
     tnr_model.run(cfg, sb.image, written);
     if (cfg.alpha_smooth || cfg.fast_recover)
       afl_log::info(name, $sformatf(
