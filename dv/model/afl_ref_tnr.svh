@@ -114,7 +114,7 @@ class afl_tnr_cfg;
 
   // A low SAD multiplier and LUT values up to 1.0, so that a0 varies from pixel to pixel
   function void spread_alpha();
-    multiplier = $urandom_range(1, 12);
+    multiplier = $urandom_range(1, 4);
     foreach (lut[i]) lut[i] = {5'($urandom()), 11'($urandom_range(0, 1024))};
   endfunction
 
