@@ -6,9 +6,11 @@ class afl_tnr_option_chain_test extends afl_tnr_model_test;
     super.new("tnr_option_chain");
   endfunction
 
-  // The first frame of every chain smooths, so both image sides see AlphaSmooth
+  // The first frame of every chain smooths a varying a0, so both image sides see AlphaSmooth
   virtual function void adjust_settings(afl_tnr_cfg cfg, int unsigned frame);
-    if (frame == 0) cfg.alpha_smooth = 1'b1;
+    if (frame != 0) return;
+    cfg.alpha_smooth = 1'b1;
+    cfg.spread_alpha();
   endfunction
 
   virtual task run();
