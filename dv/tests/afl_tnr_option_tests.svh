@@ -112,7 +112,7 @@ class afl_tnr_output_color_test extends afl_tnr_model_test;
   virtual function void adjust_job(afl_job job, int unsigned frame);
     afl_out_color color = job.color;
     bit [2:0] hubs[3] = '{OUTHUB_OCSC0, OUTHUB_OETF, OUTHUB_OCSC1};
-    color.ocsc0_en = $urandom_range(0, 1);
+    color.ocsc0_en = $urandom_range(0, 3) != 0;
     color.oetf_en  = 1'b1;
     color.ocsc1_en = $urandom_range(0, 3) != 0;
     color.source   = hubs[$urandom_range(0, 2)];
@@ -141,10 +141,10 @@ class afl_tnr_output_color_test extends afl_tnr_model_test;
                   ));
   endfunction
 
-  // Mostly the OETF or OCSC1, now and then OCSC0 with its matrix on
+  // Mostly OCSC1 or the OETF, now and then OCSC0
   virtual function void adjust_settings(afl_tnr_cfg cfg, int unsigned frame);
-    cfg.src_sel = $urandom_range(0, 4) == 0 ? OUTHUB_OCSC0 :
-        $urandom_range(0, 1) ? OUTHUB_OETF : OUTHUB_OCSC1;
+    int unsigned draw = $urandom_range(0, 9);
+    cfg.src_sel = draw < 2 ? OUTHUB_OCSC0 : draw < 5 ? OUTHUB_OETF : OUTHUB_OCSC1;
   endfunction
 
   virtual task run();
