@@ -394,6 +394,10 @@ class afl_ref_tnr;
           color.oetf_lut_mode == 2'd1,
           color.oetf_direct_round
       );
+
+      // OETF codes saturate, so a mirrored negative input gives 0
+      if (fixed[c] < 0) fixed[c] = 0;
+      if (fixed[c] > 65535) fixed[c] = 65535;
     end
     if (source == OUTHUB_OCSC1 && color.ocsc1_en) begin
       for (int c = 0; c < 3; c++) mixed[c] = afl_ref_color::fixed_matrix(color.ocsc1, c, fixed);
