@@ -131,10 +131,11 @@ class afl_tnr_output_color_test extends afl_tnr_model_test;
     mixing_matrix(color.ocsc1);
     afl_color_stim::random_curve(color.oetf, 1'b0, 1'b1);
     afl_log::info(name, $sformatf(
-                  "%s: OCSC0 %0d OETF %0d OCSC1 %0d output hub %0d clamp %0d",
+                  "%s: OCSC0 %0d OETF %0d mirror %0d OCSC1 %0d output hub %0d clamp %0d",
                   job.name,
                   color.ocsc0_en,
                   color.oetf_en,
+                  color.oetf_mirror,
                   color.ocsc1_en,
                   color.source,
                   color.clamp_en
