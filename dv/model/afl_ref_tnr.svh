@@ -485,15 +485,15 @@ class afl_ref_tnr;
   endfunction
 
   // Fast-recovery term for a previous alpha
-  static function int recovery(afl_tnr_cfg cfg, int previous_alpha);
+  static function int recovery(bit [15:0] lut[9], bit alpha_round, int previous_alpha);
     int a = previous_alpha > 1024 ? 1024 : previous_alpha;
     int k = a >> 7;
     int f = a % 128;
-    int low = cfg.recover_lut[k] & 16'h07FF;
+    int low = lut[k] & 16'h07FF;
     int high;
     if (k == 8) return low;
-    high = cfg.recover_lut[k+1] & 16'h07FF;
-    return low + int'(round_shift(longint'(high - low) * f, 7, cfg.alpha_round ? 1 : 0));
+    high = lut[k+1] & 16'h07FF;
+    return low + int'(round_shift(longint'(high - low) * f, 7, alpha_round ? 1 : 0));
   endfunction
 
   // Alpha and beta of one class from a0, and the capped alpha e
@@ -511,7 +511,7 @@ class afl_ref_tnr;
     end
     if (b > 1024) b = 1024;
     e = b;
-    if (cfg.fast_recover) cap += recovery(cfg, previous_alpha[y][x]);
+    if (cfg.fast_recover) cap += recovery(cfg.recover_lut, cfg.alpha_round, previous_alpha[y][x]);
     if (cfg.temp_restrict && e > previous_alpha[y][x] + cfg.inc_cap && luma && cap > cfg.inc_cap)
       recovered++;
     if (cfg.temp_restrict && e > previous_alpha[y][x] + cap) e = previous_alpha[y][x] + cap;

@@ -32,21 +32,25 @@ virtual class afl_tnr_model_test extends afl_vpp_test;
     check_recovery_examples();
   endfunction
 
-  // Recovery terms worked by hand: half a step up and down under both roundings, and R_8
+  // Recovery terms worked by hand: half a step up and down under both roundings, and R_8.
+  // A plain array, as a new object here would shift the random draws of the chains
   function void check_recovery_examples();
-    afl_tnr_cfg cfg = new();
+    bit [15:0] entries[9] = '{
+        16'hF800,
+        16'd10,
+        16'hF80B,
+        16'd10,
+        16'hF800,
+        16'hF800,
+        16'hF800,
+        16'hF800,
+        16'd7
+    };
     int previous[5] = '{192, 192, 320, 320, 2047};
     bit rounds[5] = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
     int expected[5] = '{10, 11, 11, 10, 7};
-    foreach (cfg.recover_lut[i]) cfg.recover_lut[i] = 16'hF800;
-    cfg.recover_lut[1] = 16'd10;
-    cfg.recover_lut[2] = 16'hF80B;
-    cfg.recover_lut[3] = 16'd10;
-    cfg.recover_lut[8] = 16'd7;
     foreach (previous[i]) begin
-      int term;
-      cfg.alpha_round = rounds[i];
-      term = afl_ref_tnr::recovery(cfg, previous[i]);
+      int term = afl_ref_tnr::recovery(entries, rounds[i], previous[i]);
       if (term != expected[i])
         afl_log::error(name, $sformatf(
                        "TNR model: recovery term of %0d under rounding %0d is %0d, expected %0d",
