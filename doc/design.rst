@@ -769,8 +769,10 @@ module              job
 ``afl_tnr_intake``  FP16 to 16-bit codes, window writes, apron segments
 ``afl_tnr_window``  the window RAMs
 ``afl_tnr_walk``    output walk, side buffers, clamping to the image, unpack
-``afl_tnr_core``    per lane: ``afl_tnr_alpha``, three ``afl_tnr_bilateral``
-                    and three ``afl_tnr_blend``; TNR pixel format, row addresses
+``afl_tnr_core``    precision masks, ``afl_tnr_sad``, per lane ``afl_tnr_alpha``,
+                    three ``afl_tnr_bilateral`` and three ``afl_tnr_blend``;
+                    TNR pixel format, row addresses
+``afl_tnr_sad``     SAD and alpha LUT at the six positions of a quad
 ``afl_tnr_writer``  result FIFO, two ``afl_tnr_pack`` word packers, TNR client
                     shared with the apron writes
 =================== ============================================================
@@ -803,9 +805,39 @@ bottom two more rows.
 Arithmetic
 ~~~~~~~~~~
 
-The alpha unit takes 10 stages (differences, channel weights, the sum of
-nine, the multiplier, the LUT segment, interpolation, clamp and cap, IIR,
-beta slope, beta select). The bilateral filter takes 11: range index, tap
+The motion measure (``afl_tnr_sad``) serves the whole quad in 6 stages:
+differences, channel weights, the sum of nine, the multiplier, the LUT
+segment and the interpolation. It works at six positions, the four pixels
+and one more on each side, because alpha smoothing needs a0 of both
+neighbours. The differences and channel terms are formed once per window
+column (3 rows by 8 columns) and every position sums the nine terms of its
+own three columns, so the six positions take 24 channel terms where four
+separate units used to take 36. The previous-frame window already has the
+eight columns that the outer positions need. At the image's sides the
+walker's clamped columns give the edge replication of C and P, so a0 at
+x = -1 or x = W is computed like any other.
+
+Each lane's alpha unit (``afl_tnr_alpha``) takes a0 of its pixel and its two
+neighbours after stage 6 and adds five stages: smoothing, clamp and cap,
+IIR, beta slope and beta select, 11 in all. While the SAD runs, the previous
+alpha goes through the cap pipeline (recovery LUT segment of
+min(PA, 1024), its 12 x 7 product, K with the rounded recovery term, then
+PA + K), and the sum waits three stages for the clamp, which therefore only
+compares. Without fast recovery, K is ``AlphaTempIncCap`` alone.
+
+The precision masks (0xFF00 for power save, 0xFFF0 for legacy) are applied
+to every code at the core's input, so the window and the apron hold the
+input as it came. Legacy mode also clears the low four bits of the spatial
+and temporal blend results at the end of the blend's first two stages.
+
+The options added no RAM. Synthesized again after them (``make
+synth-large-tnr``), the unit has 832 more flops (62,933) and 1,848 um2 more
+area, and meets the clock by the estimate with 8 ps to spare. Its latest
+path is still in the bilateral filter. The netlist figure went from -447 to
+-430 ps, its worst path running from the configuration port to the beta
+slope of the alpha unit.
+
+The bilateral filter also takes 11 stages: range index, tap
 weights, 25 products, two adder levels, normalization, seed lookup, the
 Newton error term, the Newton product, the quotient halves and the final
 round. The normalization is the specification's table and Newton step, so
@@ -857,11 +889,21 @@ which is why they start three tiles ahead; with two fetch slots the rate was
 current-frame slots: the intake of a tile waits for the walk two tiles
 back, so every cycle the walk spends beyond 512 per tile (setup, the 17th
 quad of the right-edge tiles, the two extra rows at the bottom) stalls the
-tap. At the top
-level (``tnr_perf``) a 512x256 ARGB8 copy with TNR reaches 1.85 pixels per
-clock: a pixel then reads 11 bytes (source, previous frame, previous alpha,
-apron), and the read bus gives 24 bytes per clock with read data withheld a
-quarter of the time.
+tap.
+
+At the top level (``tnr_perf``) a 512x256 ARGB8 copy with TNR reaches 1.99
+pixels per clock, and the read bus sets that rate. With ``+stall_profile``
+the R channel carries a beat on 70 % of the job's cycles and is withheld with
+data owed on another 27 %, so it is busy on 97 % of them. By the beat count a
+pixel reads 11.3 bytes. By the surfaces that is about 4 of source, 4.4 of previous
+frame (35 rows for a 32-row tile), 2.1 of previous alpha (34 rows) and 0.9 of
+apron. With data withheld a quarter of the time the bus gives 24 bytes per
+clock, which caps the rate near 2.1. The source path only follows: the
+cache's oldest request waits on a line fill on 47 % of the cycles, and a
+fill takes 406 cycles on average against 200 of latency, because it queues
+behind the TNR reads on the same channel. Keeping the previous frame and
+alpha rows across tile rows would save the 0.5 bytes of re-read rows, about
+4 %.
 
 Write DMA
 ---------
@@ -957,7 +999,7 @@ large unpack and CUPS 0          -237         75,047     0            62,368  no
 large resampler       12         -282         142,833    16,511       138,860 60 fakeregfile_128x64                                                                ``make synth-large-resampler``
 large input color     -72        -6988        281,547    24,767       315,212 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
 large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                ``make synth``
-large TNR             0          -447         112,036    25,894       62,101  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
+large TNR             8          -430         113,884    25,894       62,933  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
 large output color    -104       -499         64,249     0            76,113  none                                                                                 ``make synth-large-out_color``
 large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46                                                                 ``make synth``
 small whole (*)       -120       -505         276,252    52,565       250,545 94 fakeregfile_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth``
@@ -978,7 +1020,7 @@ large unpack and CUPS 0          u_cups.vertical_q[31] to u_cups.g_row[0].u_row.
 large resampler       12         g_lane[2].g_comp[0].u_block.g_row[4].u_dot.product_q[3][0] to g_lane[2].g_comp[0].u_block.g_row[4].u_dot.g_join.first_q[62]
 large input color     -72        g_segment[2].u_stage.out_value[209] to g_lane[1].u_lms.low_q[359]
 large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
-large TNR             0          u_core.g_lane[1].g_channel[1].u_bilateral.weight_q[136] to u_core.g_lane[1].g_channel[1].u_bilateral.product_q[399]
+large TNR             8          u_core.g_lane[3].g_channel[2].u_bilateral.index_q[108] to u_core.g_lane[3].g_channel[2].u_bilateral.weight_q[170]
 large output color    -104       u_ocsc0.g_lane[0].u_matrix.term_q[1][1][3] to u_ocsc0.g_lane[0].u_matrix.pair_q[1][0][33]
 large write DMA       6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
 small whole (*)       -120       u_cache.u_ways.ways_q[0] to u_cache.u_ways.ways_q[15]
