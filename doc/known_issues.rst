@@ -82,9 +82,8 @@ Not built yet
 Weaknesses found by reasoning or review
 ---------------------------------------
 
-* The model-based TNR tests (``tnr_model_chain``, ``tnr_model_transpose``)
-  run with the output colour stages bypassed; a TNR source on the OETF or
-  OCSC1 stage is not covered by them.
+* ``tnr_output_color`` covers ``TnrSrcSel`` OCSC0, OETF and OCSC1 with the
+  output colour stages on, with ARGB8 and A2R10G10B10 sources only.
 * After an abort or error, passes already issued (up to two tiles ahead) still
   read their sources before the job completes, which delays the next job by a
   few thousand cycles.
