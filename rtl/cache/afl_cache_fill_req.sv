@@ -2,7 +2,9 @@
 // An allocated line becomes a fill request with the address of its first
 // row and the words and rows that lie inside the padded plane. The address
 // is base + row x pitch + byte column, with the 16x32 product split into two
-// 16x16 halves so that each stage holds one multiply or one wide add.
+// 16x16 halves so that each stage holds one multiply or one wide add. The
+// three-term address sum is split at bit 20: stage 3 adds the low halves and
+// stage 4 the high halves with the low carry.
 module afl_cache_fill_req
   import afl_pkg::*;
   import afl_cache_pkg::*;
@@ -112,7 +114,7 @@ module afl_cache_fill_req
 
   // Stage 2: partial products, column address, words per plane row
   logic [RowW+15:0] product_low_2;
-  logic [RowW+15:0] product_high_2;
+  logic [ADDR_W-17:0] product_high_2;
   logic [ADDR_W-1:0] column_addr_2;
   logic [WordW-1:0] plane_words_2;
   logic [RowW-1:0] row_2;
@@ -142,9 +144,15 @@ module afl_cache_fill_req
     end
   end
 
-  // Stage 3: row offset, clip to the plane
-  logic [ADDR_W-1:0] row_offset_3;
-  logic [ADDR_W-1:0] column_addr_3;
+  // Stage 3: low address half, clip to the plane
+  localparam int unsigned SplitW = 20;
+  localparam int unsigned HighW = ADDR_W - SplitW;
+  localparam int unsigned LowSumW = SplitW + 2;
+
+  logic [LowSumW-1:0] addr_low_3;
+  logic [HighW-1:0] column_high_3;
+  logic [RowW+15-SplitW:0] product_low_high_3;
+  logic [HighW-1:0] product_high_high_3;
   logic [3:0] words_3;
   logic [3:0] rows_3;
   afl_line_shape_e shape_3;
@@ -163,8 +171,11 @@ module afl_cache_fill_req
 
   always_ff @(posedge clk) begin
     if (ready_3) begin
-      row_offset_3 <= ADDR_W'(product_low_2) + (ADDR_W'(product_high_2) << 16);
-      column_addr_3 <= column_addr_2;
+      addr_low_3 <= LowSumW'(column_addr_2[SplitW-1:0]) + LowSumW'(product_low_2[SplitW-1:0])
+          + LowSumW'({product_high_2[SplitW-17:0], 16'd0});
+      column_high_3 <= column_addr_2[ADDR_W-1:SplitW];
+      product_low_high_3 <= product_low_2[RowW+15:SplitW];
+      product_high_high_3 <= product_high_2[ADDR_W-17:SplitW-16];
       words_3 <= words_left < WordW'(line_words) ? 4'(words_left) : line_words;
       rows_3 <= rows_left < 17'(line_rows) ? 4'(rows_left) : line_rows;
       shape_3 <= shape_2;
@@ -174,18 +185,21 @@ module afl_cache_fill_req
     end
   end
 
-  // Stage 4: line address
+  // Stage 4: high address half
   afl_fill_req_t req_4;
 
   always_ff @(posedge clk) begin
     if (ready_4) begin
-      req_4.addr  <= column_addr_3 + row_offset_3;
+      req_4.addr <= {
+        column_high_3 + HighW'(product_low_high_3) + product_high_high_3 + HighW'(addr_low_3[LowSumW-1:SplitW]),
+        addr_low_3[SplitW-1:0]
+      };
       req_4.pitch <= pitch_3;
       req_4.shape <= shape_3;
       req_4.words <= words_3;
-      req_4.rows  <= rows_3;
-      req_4.set   <= set_3;
-      req_4.way   <= way_3;
+      req_4.rows <= rows_3;
+      req_4.set <= set_3;
+      req_4.way <= way_3;
     end
   end
 
