@@ -6,7 +6,9 @@
 // unreferenced way of the set that no fill is writing; its hits are counted
 // as references in its first cycle there, and each allocation starts a fill.
 // A request leaves for the output register in the clock of its last
-// allocation, so a miss costs no clock of its own.
+// allocation, so a miss costs no clock of its own. The line state of an
+// allocation is written one clock later, from a register, and the lookup
+// takes the pending write into account meanwhile.
 module afl_cache_tags
   import afl_pkg::*;
   import afl_cache_pkg::*;
@@ -45,6 +47,14 @@ module afl_cache_tags
   logic      [     REF_W-1:0]                 ref_q         [CACHE_SETS] [CACHE_WAYS];
   logic      [     WAY_W-1:0]                 victim_ptr_q  [CACHE_SETS];
 
+  // Allocation written to the line state in the next clock
+  logic                                       write_q;
+  logic                                       write_stale_q;
+  logic      [     SET_W-1:0]                 write_set_q;
+  logic      [     WAY_W-1:0]                 write_way_q;
+  line_tag_t                                  write_tag_q;
+  logic      [CACHE_SETS-1:0][CACHE_WAYS-1:0] writing;
+
   // Allocate stage
   logic                                       held_q;
   logic                                       fresh_q;
@@ -62,6 +72,14 @@ module afl_cache_tags
 
   always_comb begin
     for (int s = 0; s < CACHE_SETS; s++) begin
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        writing[s][w] = write_q && write_set_q == SET_W'(s) && write_way_q == WAY_W'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < CACHE_SETS; s++) begin
       line_tag_t probe;
       logic probe_valid;
       probe = '0;
@@ -73,16 +91,19 @@ module afl_cache_tags
         end
       end
       for (int w = 0; w < CACHE_WAYS; w++) begin
-        set_hit[s][w] = probe_valid && valid_q[s][w] && shape_ways[in_lookup.shape[1:0]][w]
-            && tag_q[s][w] == probe;
+        set_hit[s][w] = probe_valid && valid_q[s][w] && !writing[s][w]
+            && shape_ways[in_lookup.shape[1:0]][w] && tag_q[s][w] == probe;
       end
     end
 
     for (int l = 0; l < FP_LINES; l++) begin
       logic [CACHE_WAYS-1:0] hits;
+      logic written_hit;
       hits = set_hit[in_lookup.line[l].set];
-      line_hit[l] = !in_lookup.line[l].valid || hits != '0;
-      line_way[l] = '0;
+      written_hit = write_q && in_lookup.line[l].valid && in_lookup.line[l].set == write_set_q
+          && shape_ways[in_lookup.shape[1:0]][write_way_q] && in_lookup.line[l].tag == write_tag_q;
+      line_hit[l] = !in_lookup.line[l].valid || hits != '0 || written_hit;
+      line_way[l] = written_hit ? write_way_q : '0;
       for (int w = 0; w < CACHE_WAYS; w++) begin
         if (hits[w]) line_way[l] = line_way[l] | WAY_W'(w);
       end
@@ -93,12 +114,17 @@ module afl_cache_tags
   // Allocate stage
   // ---------------------------------------------------------------------------
   logic [FP_LINES-1:0] pending;
+  logic [FP_LINES-1:0] miss_onehot;
   logic [LINE_SLOT_W-1:0] miss_line;
   logic [SET_W-1:0] miss_set;
   line_tag_t miss_tag;
+  logic [CACHE_SETS-1:0][CACHE_WAYS-1:0] unreferenced;
+  logic [FP_LINES-1:0][CACHE_WAYS-1:0] line_candidates;
+  logic [FP_LINES-1:0] line_room;
+  logic [FP_LINES-1:0][WAY_W-1:0] line_victim;
   logic [CACHE_WAYS-1:0] candidates;
-  logic [CACHE_WAYS-1:0] free_ways;
   logic [WAY_W-1:0] victim;
+  logic last_miss;
   logic alloc_fire;
 
   function automatic logic [WAY_W-1:0] pick_way(input logic [CACHE_WAYS-1:0] mask,
@@ -111,31 +137,51 @@ module afl_cache_tags
     return pick;
   endfunction
 
+  // Victims of every held line at once, so that the first miss only selects
+  // one. Picking after the miss select put the set multiplexers, the way pick
+  // and the write decode in series.
+  always_comb begin
+    for (int s = 0; s < CACHE_SETS; s++) begin
+      for (int w = 0; w < CACHE_WAYS; w++) begin
+        unreferenced[s][w] = ref_q[s][w] == '0;
+      end
+    end
+    for (int l = 0; l < FP_LINES; l++) begin
+      logic [SET_W-1:0] set;
+      logic [CACHE_WAYS-1:0] free_ways;
+      set = held_lookup_q.line[l].set;
+      line_candidates[l] = shape_ways[held_lookup_q.shape[1:0]] & ~fill_q[set] & unreferenced[set];
+      free_ways = line_candidates[l] & ~valid_q[set];
+      line_room[l] = line_candidates[l] != '0;
+      line_victim[l] =
+          pick_way(free_ways != '0 ? free_ways : line_candidates[l], victim_ptr_q[set]);
+    end
+  end
+
+  // First pending line
   always_comb begin
     for (int l = 0; l < FP_LINES; l++) begin
       pending[l] = held_lookup_q.line[l].valid && !resolved_q[l];
     end
+    miss_onehot = pending & (~pending + FP_LINES'(1));
+    last_miss = pending != '0 && (pending & (pending - FP_LINES'(1))) == '0;
     miss_line = '0;
-    for (int l = FP_LINES - 1; l >= 0; l--) begin
-      if (pending[l]) miss_line = LINE_SLOT_W'(l);
-    end
     miss_tag = '0;
     miss_set = '0;
+    victim = '0;
+    candidates = '0;
     for (int l = 0; l < FP_LINES; l++) begin
-      if (miss_line == LINE_SLOT_W'(l)) begin
-        miss_tag = held_lookup_q.line[l].tag;
-        miss_set = held_lookup_q.line[l].set;
+      if (miss_onehot[l]) begin
+        miss_line = miss_line | LINE_SLOT_W'(l);
+        miss_tag = miss_tag | held_lookup_q.line[l].tag;
+        miss_set = miss_set | held_lookup_q.line[l].set;
+        victim = victim | line_victim[l];
+        candidates = candidates | line_candidates[l];
       end
     end
-    for (int w = 0; w < CACHE_WAYS; w++) begin
-      candidates[w] = shape_ways[held_lookup_q.shape[1:0]][w] && !fill_q[miss_set][w]
-          && ref_q[miss_set][w] == '0;
-    end
-    free_ways = candidates & ~valid_q[miss_set];
-    victim = pick_way(free_ways != '0 ? free_ways : candidates, victim_ptr_q[miss_set]);
   end
 
-  assign alloc_valid = held_q && pending != '0 && candidates != '0;
+  assign alloc_valid = held_q && candidates != '0;
   assign alloc_fire  = alloc_valid && alloc_ready;
 
   // Lookup to allocate. In the clock that allocates a line, the next request
@@ -189,7 +235,7 @@ module afl_cache_tags
       way_q <= enter_way;
     end else if (alloc_fire) begin
       for (int l = 0; l < FP_LINES; l++) begin
-        if (miss_line == LINE_SLOT_W'(l)) begin
+        if (miss_onehot[l]) begin
           resolved_q[l] <= 1'b1;
           way_q[l] <= victim;
         end
@@ -198,19 +244,18 @@ module afl_cache_tags
   end
 
   // Resolved request
-  logic [FP_LINES-1:0] miss_onehot;
   logic out_room;
   resolved_t resolved;
 
-  assign miss_onehot = FP_LINES'(1) << miss_line;
   assign out_room = !out_valid || out_ready;
-  assign leave = held_q && out_room && (pending == '0 || (alloc_fire && pending == miss_onehot));
+  assign leave = held_q && out_room
+      && (pending == '0 || (last_miss && (pending & line_room) != '0 && alloc_ready));
 
   always_comb begin
     for (int l = 0; l < FP_LINES; l++) begin
       resolved.line[l].valid = held_lookup_q.line[l].valid;
       resolved.line[l].set = held_lookup_q.line[l].set;
-      resolved.line[l].way = alloc_fire && miss_line == LINE_SLOT_W'(l) ? victim : way_q[l];
+      resolved.line[l].way = alloc_fire && miss_onehot[l] ? victim : way_q[l];
       resolved.swap[l] = shape_even(held_lookup_q.shape) && held_lookup_q.line[l].set[SET_W-1];
     end
     resolved.word  = held_lookup_q.word;
@@ -253,6 +298,25 @@ module afl_cache_tags
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= alloc_fire;
+    end
+  end
+
+  // An allocation in the clock of a job start still takes its reference, but
+  // its line is not valid in the new job
+  always_ff @(posedge clk) begin
+    write_stale_q <= job_start;
+    write_set_q   <= miss_set;
+    write_way_q   <= victim;
+    write_tag_q   <= miss_tag;
+  end
+
+  // A line's first reference counts from its allocation, together with any
+  // hit in the clock of the write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       valid_q <= '0;
       fill_q  <= '0;
       for (int s = 0; s < CACHE_SETS; s++) begin
@@ -262,20 +326,20 @@ module afl_cache_tags
     end else begin
       for (int s = 0; s < CACHE_SETS; s++) begin
         for (int w = 0; w < CACHE_WAYS; w++) begin
-          if (alloc_fire && miss_set == SET_W'(s) && victim == WAY_W'(w)) begin
-            ref_q[s][w] <= REF_W'(1);
-          end else begin
-            ref_q[s][w] <= ref_q[s][w] + REF_W'(ref_inc[s][w]) - REF_W'(ref_dec[s][w]);
-          end
+          logic [REF_W-1:0] base;
+          base = writing[s][w] ? REF_W'(1) : ref_q[s][w];
+          ref_q[s][w] <= base + REF_W'(ref_inc[s][w]) - REF_W'(ref_dec[s][w]);
         end
       end
       if (done_valid) begin
         fill_q[done_set][done_way] <= 1'b0;
       end
-      if (alloc_fire) begin
-        valid_q[miss_set][victim] <= 1'b1;
-        fill_q[miss_set][victim] <= 1'b1;
-        victim_ptr_q[miss_set] <= victim + 1'b1;
+      if (write_q && !write_stale_q) begin
+        valid_q[write_set_q][write_way_q] <= 1'b1;
+        fill_q[write_set_q][write_way_q]  <= 1'b1;
+      end
+      if (write_q) begin
+        victim_ptr_q[write_set_q] <= write_way_q + 1'b1;
       end
       if (job_start) begin
         valid_q <= '0;
@@ -285,8 +349,8 @@ module afl_cache_tags
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_fire) begin
-      tag_q[miss_set][victim] <= miss_tag;
+    if (write_q) begin
+      tag_q[write_set_q][write_way_q] <= write_tag_q;
     end
   end
 
