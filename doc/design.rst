@@ -280,9 +280,15 @@ never replaced. A request leaves for the latency FIFO in the clock that
 allocates its last miss, so a request with one miss takes one clock like a
 hit. The next request is looked up in that same clock and finds the line
 being allocated by its tag. Only if it has another line in that set does it
-wait a clock, because the set's tags change at that edge and the victim may be
-the way it would hit. Reference counts rise at lookup and fall when the data
-stage issues the read. A request for a line whose fill is still in flight finds its
+wait a clock, because the victim may be the way it would hit. The allocation
+(tag, valid and fill flags and first reference) is written to the line state
+one clock later from a register, which keeps the decode of 256 tag entries
+out of the allocate path. In that clock a lookup ignores the old tag of the
+way being written and compares its lines with the new tag instead. The
+allocate stage never reads a set whose write is still pending, because the
+lines of one request fall in distinct sets and the next request waits as
+above. Reference counts rise at lookup and fall when the data stage issues
+the read. A request for a line whose fill is still in flight finds its
 tag and simply waits for it, so misses merge here and the read DMA's miss
 tracker only ever sees distinct lines. ``afl_cache_ways`` assigns ways to
 shapes at job start, one per shape in use and the rest in proportion to
