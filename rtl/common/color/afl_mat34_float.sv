@@ -127,9 +127,14 @@ module afl_mat34_float #(
     end
   end
 
-  // Stage 4: carry-save sum and its low half; stage 5: high half
-  localparam int unsigned LowW = AccW / 2;
-  localparam int unsigned HighW = AccW - LowW;
+  // Stage 4: carry-save sum, its low third, and its middle third for either
+  // carry in; stage 5: middle third by the low carry, top third for either
+  // carry in and picked by the middle carry. Synthesis builds these adds as
+  // carry ripples, so no stage holds more than about 32 bits of carry chain.
+  localparam int unsigned LowW = 31;
+  localparam int unsigned MidW = 31;
+  localparam int unsigned TopW = AccW - LowW - MidW;
+  localparam int unsigned TopLsb = LowW + MidW;
 
   function automatic logic [1:0][AccW-1:0] compress(
       input logic [AccW-1:0] a, input logic [AccW-1:0] b, input logic [AccW-1:0] c);
@@ -140,8 +145,10 @@ module afl_mat34_float #(
   endfunction
 
   logic [2:0][LowW:0] low_sum_q;
-  logic [2:0][HighW-1:0] high_sum_q;
-  logic [2:0][HighW-1:0] high_carry_q;
+  logic [2:0][MidW:0] mid_sum_q;
+  logic [2:0][MidW:0] mid_sum_inc_q;
+  logic [2:0][TopW-1:0] top_sum_q;
+  logic [2:0][TopW-1:0] top_carry_q;
   logic signed [AccW-1:0] sum_q[3];
 
   always_ff @(posedge clk) begin
@@ -150,14 +157,24 @@ module afl_mat34_float #(
         logic [1:0][AccW-1:0] level1;
         logic [1:0][AccW-1:0] level2;
         logic [1:0][AccW-1:0] level3;
+        logic [MidW:0] mid;
+        logic [TopW-1:0] top;
+        logic [TopW-1:0] top_inc;
         level1 = compress(term_q[row][0], term_q[row][1], term_q[row][2]);
         level2 = compress(level1[0], level1[1], term_q[row][3]);
         level3 = compress(level2[0], level2[1], AccW'(negatives_q[row]));
         low_sum_q[row] <= (LowW + 1)'(level3[0][LowW-1:0]) + (LowW + 1)'(level3[1][LowW-1:0]);
-        high_sum_q[row] <= level3[0][AccW-1:LowW];
-        high_carry_q[row] <= level3[1][AccW-1:LowW];
-        sum_q[row][LowW-1:0] <= low_sum_q[row][LowW-1:0];
-        sum_q[row][AccW-1:LowW] <= high_sum_q[row] + high_carry_q[row] + HighW'(low_sum_q[row][LowW]);
+        mid_sum_q[row] <= (MidW + 1)'(level3[0][TopLsb-1:LowW])
+            + (MidW + 1)'(level3[1][TopLsb-1:LowW]);
+        mid_sum_inc_q[row] <= (MidW + 1)'(level3[0][TopLsb-1:LowW])
+            + (MidW + 1)'(level3[1][TopLsb-1:LowW]) + (MidW + 1)'(1);
+        top_sum_q[row] <= level3[0][AccW-1:TopLsb];
+        top_carry_q[row] <= level3[1][AccW-1:TopLsb];
+
+        mid = low_sum_q[row][LowW] ? mid_sum_inc_q[row] : mid_sum_q[row];
+        top = top_sum_q[row] + top_carry_q[row];
+        top_inc = top_sum_q[row] + top_carry_q[row] + TopW'(1);
+        sum_q[row] <= {mid[MidW] ? top_inc : top, mid[MidW-1:0], low_sum_q[row][LowW-1:0]};
       end
     end
   end
