@@ -130,9 +130,10 @@ module afl_mat34_float #(
   // Stage 4: carry-save sum, its low third, and its middle third for either
   // carry in; stage 5: middle third by the low carry, top third for either
   // carry in and picked by the middle carry. Synthesis builds these adds as
-  // carry ripples, so no stage holds more than about 32 bits of carry chain.
-  localparam int unsigned LowW = 31;
-  localparam int unsigned MidW = 31;
+  // carry ripples, so each stage holds a third of the accumulator's carry
+  // chain rather than a half.
+  localparam int unsigned LowW = AccW / 3;
+  localparam int unsigned MidW = AccW / 3;
   localparam int unsigned TopW = AccW - LowW - MidW;
   localparam int unsigned TopLsb = LowW + MidW;
 
