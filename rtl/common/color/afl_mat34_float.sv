@@ -127,15 +127,16 @@ module afl_mat34_float #(
     end
   end
 
-  // Stage 4: carry-save sum, its low third, and its middle third for either
-  // carry in; stage 5: middle third by the low carry, top third for either
-  // carry in and picked by the middle carry. Synthesis builds these adds as
-  // carry ripples, so each stage holds a third of the accumulator's carry
-  // chain rather than a half.
-  localparam int unsigned LowW = AccW / 3;
-  localparam int unsigned MidW = AccW / 3;
-  localparam int unsigned TopW = AccW - LowW - MidW;
-  localparam int unsigned TopLsb = LowW + MidW;
+  // Stage 4: carry-save sum, its lowest quarter, and the two middle quarters
+  // for either carry in; stage 5: middle quarters picked by the carry below,
+  // then the top quarter with the last carry. Synthesis builds these adds as
+  // carry ripples and turns a pick between x and x + 1 into a carry in, so the
+  // picked sums are kept in registers and the top add is the only ripple
+  // behind them.
+  localparam int unsigned Parts = 4;
+  localparam int unsigned PartW = (AccW + Parts - 1) / Parts;
+  localparam int unsigned TopLsb = (Parts - 1) * PartW;
+  localparam int unsigned TopW = AccW - TopLsb;
 
   function automatic logic [1:0][AccW-1:0] compress(
       input logic [AccW-1:0] a, input logic [AccW-1:0] b, input logic [AccW-1:0] c);
@@ -145,9 +146,9 @@ module afl_mat34_float #(
     return result;
   endfunction
 
-  logic [2:0][LowW:0] low_sum_q;
-  logic [2:0][MidW:0] mid_sum_q;
-  logic [2:0][MidW:0] mid_sum_inc_q;
+  logic [2:0][PartW:0] low_sum_q;
+  logic [2:0][Parts-2:1][PartW:0] part_sum_q;
+  logic [2:0][Parts-2:1][PartW:0] part_sum_inc_q;
   logic [2:0][TopW-1:0] top_sum_q;
   logic [2:0][TopW-1:0] top_carry_q;
   logic signed [AccW-1:0] sum_q[3];
@@ -158,24 +159,32 @@ module afl_mat34_float #(
         logic [1:0][AccW-1:0] level1;
         logic [1:0][AccW-1:0] level2;
         logic [1:0][AccW-1:0] level3;
-        logic [MidW:0] mid;
-        logic [TopW-1:0] top;
-        logic [TopW-1:0] top_inc;
+        logic [AccW-1:0] sum;
+        logic carry;
         level1 = compress(term_q[row][0], term_q[row][1], term_q[row][2]);
         level2 = compress(level1[0], level1[1], term_q[row][3]);
         level3 = compress(level2[0], level2[1], AccW'(negatives_q[row]));
-        low_sum_q[row] <= (LowW + 1)'(level3[0][LowW-1:0]) + (LowW + 1)'(level3[1][LowW-1:0]);
-        mid_sum_q[row] <= (MidW + 1)'(level3[0][TopLsb-1:LowW])
-            + (MidW + 1)'(level3[1][TopLsb-1:LowW]);
-        mid_sum_inc_q[row] <= (MidW + 1)'(level3[0][TopLsb-1:LowW])
-            + (MidW + 1)'(level3[1][TopLsb-1:LowW]) + (MidW + 1)'(1);
-        top_sum_q[row] <= level3[0][AccW-1:TopLsb];
+        low_sum_q[row] <= (PartW + 1)'(level3[0][PartW-1:0]) + (PartW + 1)'(level3[1][PartW-1:0]);
+        for (int part = 1; part < Parts - 1; part++) begin
+          part_sum_q[row][part] <= (PartW + 1)'(level3[0][part*PartW+:PartW])
+              + (PartW + 1)'(level3[1][part*PartW+:PartW]);
+          part_sum_inc_q[row][part] <= (PartW + 1)'(level3[0][part*PartW+:PartW])
+              + (PartW + 1)'(level3[1][part*PartW+:PartW]) + (PartW + 1)'(1);
+        end
+        top_sum_q[row]   <= level3[0][AccW-1:TopLsb];
         top_carry_q[row] <= level3[1][AccW-1:TopLsb];
 
-        mid = low_sum_q[row][LowW] ? mid_sum_inc_q[row] : mid_sum_q[row];
-        top = top_sum_q[row] + top_carry_q[row];
-        top_inc = top_sum_q[row] + top_carry_q[row] + TopW'(1);
-        sum_q[row] <= {mid[MidW] ? top_inc : top, mid[MidW-1:0], low_sum_q[row][LowW-1:0]};
+        sum = '0;
+        sum[PartW-1:0] = low_sum_q[row][PartW-1:0];
+        carry = low_sum_q[row][PartW];
+        for (int part = 1; part < Parts - 1; part++) begin
+          logic [PartW:0] picked;
+          picked = carry ? part_sum_inc_q[row][part] : part_sum_q[row][part];
+          sum[part*PartW+:PartW] = picked[PartW-1:0];
+          carry = picked[PartW];
+        end
+        sum[AccW-1:TopLsb] = top_sum_q[row] + top_carry_q[row] + TopW'(carry);
+        sum_q[row] <= sum;
       end
     end
   end
