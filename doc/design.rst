@@ -939,35 +939,37 @@ buffers that it leaves to placement on wide nets. Synthesis aims at exactly this
 any time left on area, so a unit that meets the clock shows a few
 picoseconds to spare rather than hundreds. The netlist figure times the
 netlist as written, with ideal clocks and no buffering yet. There the
-high fan-out selects and enables (the cache's tag write enables, the
-blender's factor selects, the mesh and accumulator RAM addresses) are still
+high fan-out selects and enables (the read enable of the cache's latency
+FIFO macros, the blender's factor selects, the mesh, curve and accumulator
+RAM addresses) are still
 single small cells, and paths from ports carry the whole port delay, so it
 is much lower. It shows where layout repair has the most work, not whether
 the clock is met.
 
 Results, measured by ``make synth`` and its single runs (areas include the
-macros). The last column names the target that measured each row. Rows
-marked ``make synth`` come from the last full run and were not run again
-since; those units may have changed after it.
+macros). The last column names the target that measured each row and, for
+the runs of the latest round, the commit whose RTL it read. Rows marked
+``make synth`` come from the last full run and were not run again since;
+those units may have changed after it.
 
-===== =============== ========== ============ ========== ============ ======= ==================================================================================== ==============================
-build unit            slack (ps) netlist (ps) area (um2) of it macros flops   RAM macros                                                                           measured by
-===== =============== ========== ============ ========== ============ ======= ==================================================================================== ==============================
-large front end       19         -210         46,586     1,147        97,638  5 fakeregfile_64x64                                                                  ``make synth``
-large tile scheduler  0          23           1,934      0            2,503   none                                                                                 ``make synth``
-large geometry        2          -1967        36,123     4,403        47,340  16 fakeregfile_128x64                                                                ``make synth-large-geom``
-large chroma windows  21         -60          2,132      0            3,013   none                                                                                 ``make synth``
-large surface cache   -23        -564         75,965     29,445       39,765  64 fakeram7_128x64, 27 fakeregfile_128x64                                            ``make synth-large-cache``
-large read DMA        10         -38          2,005      0            3,366   none                                                                                 ``make synth``
-large unpack and CUPS 0          -237         75,047     0            62,368  none                                                                                 ``make synth-large-unpack``
-large resampler       12         -282         142,833    16,511       138,860 60 fakeregfile_128x64                                                                ``make synth-large-resampler``
-large input color     -72        -6988        281,547    24,767       315,212 48 fakeram_512x8, 24 fakeram_256x64                                                  ``make synth-large-in_color``
-large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                ``make synth``
-large TNR             0          -447         112,036    25,894       62,101  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                     ``make synth-large-tnr``
-large output color    -104       -499         64,249     0            76,113  none                                                                                 ``make synth-large-out_color``
-large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46                                                                 ``make synth``
-small whole (*)       -120       -505         276,252    52,565       250,545 94 fakeregfile_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth``
-===== =============== ========== ============ ========== ============ ======= ==================================================================================== ==============================
+===== =============== ========== ============ ========== ============ ======= =========================================================================================================================== =========================================
+build unit            slack (ps) netlist (ps) area (um2) of it macros flops   RAM macros                                                                                                                  measured by
+===== =============== ========== ============ ========== ============ ======= =========================================================================================================================== =========================================
+large front end       19         -210         46,586     1,147        97,638  5 fakeregfile_64x64                                                                                                         ``make synth``
+large tile scheduler  0          23           1,934      0            2,503   none                                                                                                                        ``make synth``
+large geometry        4          -1729        35,692     4,403        46,978  16 fakeregfile_128x64                                                                                                       ``make synth-large-geom`` at 50abe21
+large chroma windows  21         -60          2,132      0            3,013   none                                                                                                                        ``make synth``
+large surface cache   8          -336         76,248     29,445       39,804  64 fakeram7_128x64, 27 fakeregfile_128x64                                                                                   ``make synth-large-cache`` at 66b72c6
+large read DMA        10         -38          2,005      0            3,366   none                                                                                                                        ``make synth``
+large unpack and CUPS 0          -237         75,047     0            62,368  none                                                                                                                        ``make synth-large-unpack``
+large resampler       12         -282         142,833    16,511       138,860 60 fakeregfile_128x64                                                                                                       ``make synth-large-resampler``
+large input color     -72        -6988        281,547    24,767       315,212 48 fakeram_512x8, 24 fakeram_256x64                                                                                         ``make synth-large-in_color``
+large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                                                       ``make synth``
+large TNR             0          -447         112,036    25,894       62,101  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                                                            ``make synth-large-tnr``
+large output color    -8         -405         70,852     0            85,679  none                                                                                                                        ``make synth-large-out_color`` at 26c4adf
+large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46                                                                                                        ``make synth``
+small whole (*)       -107       -2798        534,192    70,194       585,250 114 fakeregfile_128x64, 72 fakeram_64x20, 24 fakeram7_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth-small-top`` at 54fb1e8
+===== =============== ========== ============ ========== ============ ======= =========================================================================================================================== =========================================
 
 The latest path of each run by the estimate:
 
@@ -976,18 +978,18 @@ build unit            slack (ps) latest path (start to end)
 ===== =============== ========== ===========================================================================================================================
 large front end       19         u_check.slot1_q[603] to u_check.mesh_regions_bad2_q
 large tile scheduler  0          issue_pass_q[0] to u_walk.y_end_q[16]
-large geometry        2          u_warp.u_persp.g_lane[1].u_lane.recip_2[12] to u_warp.u_persp.g_lane[1].u_lane.parts_v_3[55]
+large geometry        4          u_warp.g_mesh.u_mesh.step_5[38] to u_warp.g_mesh.u_mesh.horiz_6[500]
 large chroma windows  21         u_in_skid.out_data_q[273] to next_x1_1[11]
-large surface cache   -23        u_fill_req.column_addr_3[0] to u_fill_req.req_4[82]
+large surface cache   8          u_tags.held_lookup_q[784] to u_tags.way_q[2]
 large read DMA        10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
 large unpack and CUPS 0          u_cups.vertical_q[31] to u_cups.g_row[0].u_row.product_1[1185]
 large resampler       12         g_lane[2].g_comp[0].u_block.g_row[4].u_dot.product_q[3][0] to g_lane[2].g_comp[0].u_block.g_row[4].u_dot.g_join.first_q[62]
 large input color     -72        g_segment[2].u_stage.out_value[209] to g_lane[1].u_lms.low_q[359]
 large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
 large TNR             0          u_core.g_lane[1].g_channel[1].u_bilateral.weight_q[136] to u_core.g_lane[1].g_channel[1].u_bilateral.product_q[399]
-large output color    -104       u_ocsc0.g_lane[0].u_matrix.term_q[1][1][3] to u_ocsc0.g_lane[0].u_matrix.pair_q[1][0][33]
+large output color    -8         u_ocsc1.g_lane[0].u_matrix.high_carry_q[0] to u_ocsc1.g_lane[0].u_matrix.sum_q[0][53]
 large write DMA       6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
-small whole (*)       -120       u_cache.u_ways.ways_q[0] to u_cache.u_ways.ways_q[15]
+small whole (*)       -107       u_cache.u_latency.u_fifo.g_ram.head_valid_q to u_cache.u_fill_buf.words_q[1688]
 ===== =============== ========== ===========================================================================================================================
 
 The input colour unit is timed a little differently. Its LUT banks hold 112
@@ -998,29 +1000,71 @@ Makefile). Synthesis then reports the lower of its estimate and a timing of
 the whole design with the estimate's wires and ideal clocks, which is the
 stricter of the two.
 
-Two units miss the clock. Each failing path was restructured without a
-change of latency, and the unit was synthesized again where time allowed.
-TNR missed by 5 ps on the bilateral filter's total of five row sums (a
-five-input 30-bit add). The total is now kept in carry-save form, and the
-final add moved into the next stage, which only copied it, and TNR now meets
-the clock. The output colour unit missed by 70 ps on the 54-bit offset add
-of ``afl_mat34_fixed`` in OCSC1. Once that matrix summed in carry-save form,
-the next run missed by 104 ps on the 94-bit pair add of ``afl_mat34_float``
-in OCSC0, which was then split the same way and has not been synthesized
-again. The input colour unit first missed by 254 ps from the configuration
-port through the eight-way slot select to the first multiply of the
-RGB-to-LMS matrix. With the slot settings of each segment registered as its
-item enters, it missed by 153 ps on the tone map's blend weight (a
-slot-selected gap inverse, a 17-bit subtract and a 17 x 25 multiply in one
-stage), which now takes two stages. With that and the split floating-point
-adds it misses by 72 ps, by the timing of the whole, from a segment's value
-register through its fan-out to the first half-product multiply of the same
-matrix (``afl_mat34_float`` stage 1); the estimate's own paths are within 10
-ps. That path is not changed yet.
+Input colour and output colour miss the clock in their own runs. Each
+failing path was restructured without a change of latency, and the unit was
+synthesized again where time allowed. TNR missed by 5 ps on the bilateral
+filter's total of five row sums (a five-input 30-bit add). The total is now
+kept in carry-save form, and the final add moved into the next stage, which
+only copied it, and TNR now meets the clock.
 
-The geometry engine now meets the clock. Its netlist figure (-1,967 ps) is a
-single full adder in the mesh fetch that drives the write address of all 16
-point-buffer macros, which layout repair will buffer.
+The output colour unit missed by 70 ps on the 54-bit offset add of
+``afl_mat34_fixed`` in OCSC1. Once that matrix summed in carry-save form, it
+missed by 104 ps on the 94-bit pair add of ``afl_mat34_float`` in OCSC0.
+That add was then split over two stages, the low 47 bits with the carry-save
+sum and the high 47 bits in the next stage, and the unit missed by 154 ps on
+the high half (-487 ps netlist, 70,238 um2, at 54fb1e8). Synthesis builds
+these adds as ripples of full adders, about 50 ps a bit at the slow corner,
+so a 47-bit carry chain does not fit in a stage. With the add in thirds, the
+two upper thirds computed for either carry and picked by the carry below, it
+missed by 1 ps (at c0d3861): synthesis turned each pick between x and x + 1
+back into a carry in, and the carry rippled through 63 bits again. The add
+now comes in quarters of 24 bits. The lowest is added with the carry-save
+sum and the two middle ones for either carry, all into registers. The next
+stage picks the middle quarters by the carry below and adds the top 22 bits
+with the last carry, so its only ripple is those 22 bits. The floating-point
+matrix then leaves the list of late paths, and output colour misses by 8 ps
+(-405 ps netlist, at 26c4adf) on the high half of the 54-bit sum of
+``afl_mat34_fixed`` in OCSC1 (27 bits with the low carry, stage 4). The same
+cure would fit there, with the high half added for either carry in stage 3,
+which holds only the 27-bit low add. That change is not made yet. The
+netlist figure is the path from the configuration port to the first half
+products of that matrix, which carries the whole port delay.
+
+The input colour unit first missed by 254 ps from the configuration port
+through the eight-way slot select to the first multiply of the RGB-to-LMS
+matrix. With the slot settings of each segment registered as its item
+enters, it missed by 153 ps on the tone map's blend weight (a slot-selected
+gap inverse, a 17-bit subtract and a 17 x 25 multiply in one stage), which
+now takes two stages. With that and the split floating-point adds it misses
+by 72 ps, by the timing of the whole, from a segment's value register
+through its fan-out to the first half-product multiply of the same matrix
+(``afl_mat34_float`` stage 1); the estimate's own paths are within 10 ps.
+That path is not changed yet, and the unit was not synthesized again after
+the matrix change.
+
+The surface cache missed by 23 ps (-564 ps netlist) at 54fb1e8. The estimate
+failed on the fill request's 40-bit line address add (base and byte column
+plus row offset), and the netlist on the allocate stage, which found the
+first pending line, read its set's way state, picked a victim and decoded
+the tag, valid, fill and reference writes of all 256 entries in one clock.
+The address is now added in two 20-bit halves over stages 3 and 4 of
+``afl_cache_fill_req``. The tag stage picks a victim for each of the ten
+held lines at once, so that the first miss only selects one, and writes the
+line state a clock after the allocation (see "Surface cache"). The cache
+then meets the clock with 8 ps to spare, on the allocate stage's way pick
+into ``way_q``, and its netlist figure is -336 ps. That figure is the stream
+count from the configuration port at job start, which carries the whole port
+delay, followed at -330 ps by the read enable of the latency FIFO's 24
+macros, which layout will buffer. The rates did not change (``perf_4layer``
+3.951 pixel-layers per clock, ``perf_shapes`` 3.746 to 3.753, ``perf_warp``
+mesh 2.054, 3.588 and 3.705 without read stalls, the same as the RTL before
+the change).
+
+The geometry engine meets the clock on the current RTL, with 27 ps to spare
+at 54fb1e8 and 4 ps at 50abe21 (after the index fixes), where its latest
+path is the mesh step into the horizontal interpolation. Its netlist figure (-1,729 ps) is the
+mesh fetch's response tag driving the write address of all 16 point-buffer
+macros, which layout repair will buffer.
 
 The input colour unit is by far the largest, at 281,547 um2 with 315,212
 flops. Its curve working sets and job curves are flop arrays of 131 Kbit,
@@ -1028,15 +1072,16 @@ each read by all four lanes, and the delay lines of its ten segments carry
 the 512-bit value of the quad beside every one of the 112 arithmetic stages
 (57 Kbit).
 
-The small build's row (*) predates the colour stages and the pairwise way
-pick of ``afl_cache_ways``. Its run on the current RTL was stopped after 22
-minutes at a machine load of about 100, with under four minutes of processor
-time, still in its word-level steps. The geometry row was measured before
-the 10-tap changes to the geometry engine were merged.
-
-The deepest logic in the cache is its allocate stage, which picks the line
-to fill, its set and a victim way and decodes the tag write in one cycle. It
-meets the estimate; about a third of its netlist path is unbuffered fan-out.
+The small build taken whole (*) ran on 54fb1e8, before the cache and matrix
+changes above, in 26 minutes of processor time (65 minutes at a machine load
+of 60 to 90) and 6.8 GB. It misses by 107 ps by the timing of the whole,
+from the latency FIFO's head through the fill buffer's write pick to the
+shift of its 16-word queue (``pop`` depends on whether the oldest word is
+written in the same clock). The estimate's own paths are the high half of
+the ``afl_mat34_float`` add in OCSC0 (-26 ps) and in the input colour's LMS
+to RGB matrix (-19 ps), both changed since. The netlist figure (-2,798 ps)
+is the EOTF curve capture's entry flag driving the address of the
+curve-store macros. The small build was not run again on the current RTL.
 
 RAM macros
 ~~~~~~~~~~
