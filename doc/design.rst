@@ -1024,11 +1024,11 @@ stage picks the middle quarters by the carry below and adds the top 22 bits
 with the last carry, so its only ripple is those 22 bits. The floating-point
 matrix then leaves the list of late paths, and output colour misses by 8 ps
 (-405 ps netlist, at 26c4adf) on the high half of the 54-bit sum of
-``afl_mat34_fixed`` in OCSC1 (27 bits with the low carry, stage 4). The same
-cure would fit there, with the high half added for either carry in stage 3,
-which holds only the 27-bit low add. That change is not made yet. The
-netlist figure is the path from the configuration port to the first half
-products of that matrix, which carries the whole port delay.
+``afl_mat34_fixed`` in OCSC1 (27 bits with the low carry, stage 4). A trial
+of the same cure there, with both high sums added in stage 3 beside the
+27-bit low add, missed by 18 ps on the high sum plus one, so it was not
+kept. The netlist figure is the path from the configuration port to the
+first half products of that matrix, which carries the whole port delay.
 
 The input colour unit first missed by 254 ps from the configuration port
 through the eight-way slot select to the first multiply of the RGB-to-LMS
