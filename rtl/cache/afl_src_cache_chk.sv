@@ -89,6 +89,14 @@ module afl_src_cache_chk
   a_alloc_idle_line :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && alloc_ready |-> !alloc_busy);
 
+  // The tag stage writes an allocation's line state a clock later, so the
+  // next allocation must be in another set
+  a_alloc_sets_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_ready ##1 alloc_valid && alloc_ready |-> alloc.set != $past(
+      alloc.set
+  ));
+
   // FIFO bounds
   a_latency_bound :
   assert property (@(posedge clk) disable iff (!rst_n) latency_count <= ($clog2(
