@@ -1005,7 +1005,7 @@ large surface cache   8          -336         76,248     29,445       39,804  64
 large read DMA        10         -38          2,005      0            3,366   none                                                                                                                        ``make synth``
 large unpack and CUPS 0          -237         75,047     0            62,368  none                                                                                                                        ``make synth-large-unpack``
 large resampler       12         -282         142,833    16,511       138,860 60 fakeregfile_128x64                                                                                                       ``make synth-large-resampler``
-large input color     -72        -6988        281,547    24,767       315,212 48 fakeram_512x8, 24 fakeram_256x64                                                                                         ``make synth-large-in_color``
+large input color     -36        -7086        281,600    24,767       315,812 48 fakeram_512x8, 24 fakeram_256x64                                                                                         ``make synth-large-in_color`` at 669a259
 large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                                                       ``make synth``
 large TNR             8          -430         113,884    25,894       62,933  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                                                            ``make synth-large-tnr``
 large output color    -8         -405         70,852     0            85,679  none                                                                                                                        ``make synth-large-out_color`` at 26c4adf
@@ -1026,7 +1026,7 @@ large surface cache   8          u_tags.held_lookup_q[784] to u_tags.way_q[2]
 large read DMA        10         u_tracker.u_line_queue.g_flop.rd_ptr_q[1] to u_tracker.row_addr_q[27]
 large unpack and CUPS 0          u_cups.vertical_q[31] to u_cups.g_row[0].u_row.product_1[1185]
 large resampler       12         g_lane[2].g_comp[0].u_block.g_row[4].u_dot.product_q[3][0] to g_lane[2].g_comp[0].u_block.g_row[4].u_dot.g_join.first_q[62]
-large input color     -72        g_segment[2].u_stage.out_value[209] to g_lane[1].u_lms.low_q[359]
+large input color     -36        cfg_cfg[8928] to u_tone_setup.g_slot[0].g_gap[0].remainder_q[1]
 large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
 large TNR             8          u_core.g_lane[3].g_channel[2].u_bilateral.index_q[108] to u_core.g_lane[3].g_channel[2].u_bilateral.weight_q[170]
 large output color    -8         u_ocsc1.g_lane[0].u_matrix.high_carry_q[0] to u_ocsc1.g_lane[0].u_matrix.sum_q[0][53]
@@ -1081,8 +1081,11 @@ now takes two stages. With that and the split floating-point adds it misses
 by 72 ps, by the timing of the whole, from a segment's value register
 through its fan-out to the first half-product multiply of the same matrix
 (``afl_mat34_float`` stage 1); the estimate's own paths are within 10 ps.
-That path is not changed yet, and the unit was not synthesized again after
-the matrix change.
+That path was not changed. At 669a259, with the matrix change above and the
+current input colour RTL, the unit misses by 36 ps, again by the timing of
+the whole, from the configuration port into the gap setup of the tone map
+(``afl_in_color_tone_setup``). Its netlist figure (-7,086 ps) is the tone
+curve capture's entry flag driving the address of the curve-store macros.
 
 The surface cache missed by 23 ps (-564 ps netlist) at 54fb1e8. The estimate
 failed on the fill request's 40-bit line address add (base and byte column
@@ -1108,7 +1111,7 @@ path is the mesh step into the horizontal interpolation. Its netlist figure (-1,
 mesh fetch's response tag driving the write address of all 16 point-buffer
 macros, which layout repair will buffer.
 
-The input colour unit is by far the largest, at 281,547 um2 with 315,212
+The input colour unit is by far the largest, at 281,600 um2 with 315,812
 flops. Its curve working sets and job curves are flop arrays of 131 Kbit,
 each read by all four lanes, and the delay lines of its ten segments carry
 the 512-bit value of the quad beside every one of the 112 arithmetic stages
