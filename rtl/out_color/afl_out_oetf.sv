@@ -1,7 +1,7 @@
 // OETF lane: the output transfer curve, from the FP16 OCSC0 result to 16-bit
-// codes (negative with mirroring). Small values are first set to zero by the
-// noise threshold. The codes go on to OCSC1 at full width; the item carries
-// them clamped to [0, 65535].
+// codes. Small values are first set to zero by the noise threshold. A mirrored
+// negative input gives a negative lookup, which is saturated to 0 like any
+// code outside [0, 65535] before OCSC1 and the item take it.
 module afl_out_oetf
   import afl_pkg::*;
   import afl_out_pkg::*;
@@ -22,24 +22,12 @@ module afl_out_oetf
     output logic              [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0] out_code
 );
 
-  // T 2^-13 as an FP16 magnitude; T has at most six bits, so it is exact
-  function automatic logic [14:0] threshold_fp16(input logic [5:0] t);
-    logic [14:0] pattern;
-    pattern = '0;
-    for (int p = 0; p < 6; p++) begin
-      if (t[p]) begin
-        pattern = {5'(p + 2), 10'((16'(t) << (10 - p)) & 16'h03FF)};
-      end
-    end
-    return pattern;
-  endfunction
-
   // Stage 1: threshold and widening
   logic [PPC-1:0][2:0][31:0] light_q;
   afl_lut_set_t lut_set_q;
   logic [14:0] threshold;
 
-  assign threshold = threshold_fp16(oetf_cfg.noise_threshold);
+  assign threshold = noise_threshold_fp16(oetf_cfg.noise_threshold);
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -109,12 +97,12 @@ module afl_out_oetf
   afl_drain_t item_q;
   logic enable_q;
 
-  afl_out_delay #(
-      .WIDTH ($bits(afl_drain_t) + 1),
-      .STAGES(OETF_LATENCY - 1)
+  afl_delay #(
+      .WIDTH($bits(afl_drain_t) + 1),
+      .DEPTH(OETF_LATENCY - 1)
   ) u_item (
       .clk     (clk),
-      .en      (en),
+      .enable  (en),
       .in_data ({in_item, enable}),
       .out_data({item_q, enable_q})
   );
@@ -125,10 +113,13 @@ module afl_out_oetf
       for (int lane = 0; lane < PPC; lane++) begin
         for (int c = 0; c < 3; c++) begin
           logic signed [afl_color_pkg::CODE_W-1:0] code;
+          logic [15:0] saturated;
           code = afl_color_pkg::CODE_W'($signed(looked_up[lane][c]));
-          out_code[lane][c] <= enable_q ? code : afl_color_pkg::CODE_W'(item_q.pixel[lane].color[c]);
+          saturated = code < 0 ? '0 : code > 65535 ? 16'hFFFF : 16'(code);
+          out_code[lane][c] <= enable_q ? afl_color_pkg::CODE_W'(saturated) :
+              afl_color_pkg::CODE_W'(item_q.pixel[lane].color[c]);
           if (enable_q) begin
-            out_item.pixel[lane].color[c] <= code < 0 ? '0 : code > 65535 ? 16'hFFFF : 16'(code);
+            out_item.pixel[lane].color[c] <= saturated;
           end
         end
       end
