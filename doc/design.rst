@@ -1040,7 +1040,7 @@ large resampler       12         -282         142,833    16,511       138,860 60
 large input color     -36        -7086        281,600    24,767       315,812 48 fakeram_512x8, 24 fakeram_256x64                                                                                         ``make synth-large-in_color`` at 669a259
 large blender         61         -157         35,197     17,612       23,096  64 fakeregfile_128x64                                                                                                       ``make synth``
 large TNR             8          -430         113,884    25,894       62,933  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                                                            ``make synth-large-tnr``
-large output color    -8         -405         70,852     0            85,679  none                                                                                                                        ``make synth-large-out_color`` at 26c4adf
+large output color    -6         -321         67,854     0            81,339  none                                                                                                                        ``make synth-large-out_color`` at 173e1b8
 large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46                                                                                                        ``make synth``
 small whole (*)       -107       -2798        534,192    70,194       585,250 114 fakeregfile_128x64, 72 fakeram_64x20, 24 fakeram7_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth-small-top`` at 54fb1e8
 ===== =============== ========== ============ ========== ============ ======= =========================================================================================================================== =========================================
@@ -1061,7 +1061,7 @@ large resampler       12         g_lane[2].g_comp[0].u_block.g_row[4].u_dot.prod
 large input color     -36        cfg_cfg[8928] to u_tone_setup.g_slot[0].g_gap[0].remainder_q[1]
 large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_lane.g_component[3].u_dot2.product_q[53]
 large TNR             8          u_core.g_lane[3].g_channel[2].u_bilateral.index_q[108] to u_core.g_lane[3].g_channel[2].u_bilateral.weight_q[170]
-large output color    -8         u_ocsc1.g_lane[0].u_matrix.high_carry_q[0] to u_ocsc1.g_lane[0].u_matrix.sum_q[0][53]
+large output color    -6         u_addr.lane_base_q[0] to u_addr.addr_q[31]
 large write DMA       6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
 small whole (*)       -107       u_cache.u_latency.u_fifo.g_ram.head_valid_q to u_cache.u_fill_buf.words_q[1688]
 ===== =============== ========== ===========================================================================================================================
@@ -1104,15 +1104,20 @@ of the same cure there, with both high sums added in stage 3 beside the
 kept. The netlist figure is the path from the configuration port to the
 first half products of that matrix, which carries the whole port delay.
 
-The colour rows of the tables come from runs at 26c4adf and 669a259, which
-have the matrix change but predate the colour changes merged at 384d776 (the
-OETF saturation, ``OutGInputU16``, the direct transfer selections and the
-LMS to RGB noise threshold with its 101-bit accumulator). Runs of those
-changes without the matrix change gave +35 ps for output colour (-278 ps
-netlist, 69,706 um2, 84,793 flops, latest path from the OETF LUT set to an
-OETF lane's first half product) and -44 ps for input colour (-7,005 ps
-netlist, 284,140 um2, 321,169 flops, from the configuration port into the
-tone map's gap setup). Neither unit has been synthesized on the merged RTL.
+The input colour row comes from a run at 669a259 and the output colour
+figures above from 26c4adf. Both have the matrix change but predate the
+colour changes merged at 384d776 (the OETF saturation, ``OutGInputU16``, the
+direct transfer selections and the LMS to RGB noise threshold with its
+101-bit accumulator). Runs of those changes without the matrix change gave
++35 ps for output colour (-278 ps netlist, 69,706 um2, 84,793 flops, latest
+path from the OETF LUT set to an OETF lane's first half product) and -44 ps
+for input colour (-7,005 ps netlist, 284,140 um2, 321,169 flops, from the
+configuration port into the tone map's gap setup). On the merged RTL with
+the matrix change (173e1b8), output colour misses by 6 ps on the output
+address unit (``afl_out_addr``, lane base into the 32-bit address), with
+-321 ps in the netlist, 67,854 um2 and 81,339 flops, which is the output
+colour row of the tables. Input colour was not synthesized on the merged
+RTL.
 
 The input colour unit first missed by 254 ps from the configuration port
 through the eight-way slot select to the first multiply of the RGB-to-LMS
