@@ -133,9 +133,16 @@ module afl_mat34_float #(
     end
   end
 
-  // Stage 4: carry-save sum and its low half; stage 5: high half
-  localparam int unsigned LowW = AccW / 2;
-  localparam int unsigned HighW = AccW - LowW;
+  // Stage 4: carry-save sum, its lowest quarter, and the two middle quarters
+  // for either carry in; stage 5: middle quarters picked by the carry below,
+  // then the top quarter with the last carry. Synthesis builds these adds as
+  // carry ripples and turns a pick between x and x + 1 into a carry in, so the
+  // picked sums are kept in registers and the top add is the only ripple
+  // behind them.
+  localparam int unsigned Parts = 4;
+  localparam int unsigned PartW = (AccW + Parts - 1) / Parts;
+  localparam int unsigned TopLsb = (Parts - 1) * PartW;
+  localparam int unsigned TopW = AccW - TopLsb;
 
   function automatic logic [1:0][AccW-1:0] compress(
       input logic [AccW-1:0] a, input logic [AccW-1:0] b, input logic [AccW-1:0] c);
@@ -145,9 +152,11 @@ module afl_mat34_float #(
     return result;
   endfunction
 
-  logic [2:0][LowW:0] low_sum_q;
-  logic [2:0][HighW-1:0] high_sum_q;
-  logic [2:0][HighW-1:0] high_carry_q;
+  logic [2:0][PartW:0] low_sum_q;
+  logic [2:0][Parts-2:1][PartW:0] part_sum_q;
+  logic [2:0][Parts-2:1][PartW:0] part_sum_inc_q;
+  logic [2:0][TopW-1:0] top_sum_q;
+  logic [2:0][TopW-1:0] top_carry_q;
   logic signed [AccW-1:0] sum_q[3];
 
   always_ff @(posedge clk) begin
@@ -156,14 +165,32 @@ module afl_mat34_float #(
         logic [1:0][AccW-1:0] level1;
         logic [1:0][AccW-1:0] level2;
         logic [1:0][AccW-1:0] level3;
+        logic [AccW-1:0] sum;
+        logic carry;
         level1 = compress(term_q[row][0], term_q[row][1], term_q[row][2]);
         level2 = compress(level1[0], level1[1], term_q[row][3]);
         level3 = compress(level2[0], level2[1], AccW'(negatives_q[row]));
-        low_sum_q[row] <= (LowW + 1)'(level3[0][LowW-1:0]) + (LowW + 1)'(level3[1][LowW-1:0]);
-        high_sum_q[row] <= level3[0][AccW-1:LowW];
-        high_carry_q[row] <= level3[1][AccW-1:LowW];
-        sum_q[row][LowW-1:0] <= low_sum_q[row][LowW-1:0];
-        sum_q[row][AccW-1:LowW] <= high_sum_q[row] + high_carry_q[row] + HighW'(low_sum_q[row][LowW]);
+        low_sum_q[row] <= (PartW + 1)'(level3[0][PartW-1:0]) + (PartW + 1)'(level3[1][PartW-1:0]);
+        for (int part = 1; part < Parts - 1; part++) begin
+          part_sum_q[row][part] <= (PartW + 1)'(level3[0][part*PartW+:PartW])
+              + (PartW + 1)'(level3[1][part*PartW+:PartW]);
+          part_sum_inc_q[row][part] <= (PartW + 1)'(level3[0][part*PartW+:PartW])
+              + (PartW + 1)'(level3[1][part*PartW+:PartW]) + (PartW + 1)'(1);
+        end
+        top_sum_q[row]   <= level3[0][AccW-1:TopLsb];
+        top_carry_q[row] <= level3[1][AccW-1:TopLsb];
+
+        sum = '0;
+        sum[PartW-1:0] = low_sum_q[row][PartW-1:0];
+        carry = low_sum_q[row][PartW];
+        for (int part = 1; part < Parts - 1; part++) begin
+          logic [PartW:0] picked;
+          picked = carry ? part_sum_inc_q[row][part] : part_sum_q[row][part];
+          sum[part*PartW+:PartW] = picked[PartW-1:0];
+          carry = picked[PartW];
+        end
+        sum[AccW-1:TopLsb] = top_sum_q[row] + top_carry_q[row] + TopW'(carry);
+        sum_q[row] <= sum;
       end
     end
   end
