@@ -57,7 +57,7 @@ First review
      - Fetching mesh points only two grid rows ahead leaves 32 to 128 cycles at small spacings and every pass starts without mesh data.
      - medium
      - Mesh reads run at least 256 cycles of walk ahead, and the next pass's first rows are fetched during the current pass.
-     - ``perf_warp`` at spacings 1, 4 and 16: 2.035, 3.584 and 3.704 pixels per clock, checked against 90 % of the whole-block rates that "Performance" states; passes at 4 and 16 do not wait on the mesh, spacing 1 waits throughout (stated). ``dv/unit/geom`` (``tb_afl_geom_warp``) reports the mesh rate per spacing.
+     - ``perf_warp`` at spacings 1, 4 and 16: 2.054, 3.588 and 3.705 pixels per clock, checked against 90 % of the whole-block rates that "Performance" states; passes at 4 and 16 do not wait on the mesh, spacing 1 waits throughout (stated). ``dv/unit/geom`` (``tb_afl_geom_warp``) reports the mesh rate per spacing.
    * - 8
      - TNR with output flip or transpose receives the drain in output order, so its kept columns come from the wrong side.
      - high

@@ -27,24 +27,26 @@ scale rate, 1:1 down to 2:1, any tap count       4 px/clk     5 taps at 2:1: 1.1
                                                               0.811 at 2:1
 scale rate at 4:1                                >= 2 px/clk  5 taps: 0.300; 10 taps: 0.248                    ``make test`` (perf_scale, perf_tap10)
 TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit testbench, 1.99 at the top      ``make test`` (tb_afl_tnr, tnr_perf)
-600 MHz, unit by unit (synthesis estimate)       >= 0 ps      10 of 13 large units meet; see below             ``make synth-large-<unit>``, ``make synth``
+600 MHz, unit by unit (synthesis estimate)       >= 0 ps      11 of 13 large units meet; see below             ``make synth-large-<unit>``, ``make synth``
 ================================================ ============ ================================================ ==========================================
 
-* Synthesis, after two attempts on each path: input colour misses by 72 ps
-  on the floating-point matrix's first multiply, reached from the stage
-  value's fan-out (``make synth-large-in_color``); output colour missed by
-  104 ps on the same matrix's 94-bit pair add, which has been split over two
-  stages since and not synthesized again. The geometry row (+2 ps) predates
-  the 10-tap changes to the split, and eight rows of the synthesis table come
-  from the last full ``make synth``. The small build taken whole was not run
-  on the current RTL (a run was stopped after 22 minutes on a machine at load
-  100); its last figure, -120 ps on the cache's way pick, predates the colour
-  stages and the rewritten way pick. The cache with its new fill-buffer pick,
-  tag-stage forwarding and 384-entry latency FIFO gives -23 ps in
-  ``make synth-large-cache`` (+42 ps before those changes), on the fill
-  request's 40-bit address add, and -564 ps in the netlist figure on the
-  tag stage's forwarding compare into the tag registers; no timing change
-  has been tried on either yet.
+* Synthesis, after two attempts on each unit: input colour misses by 36 ps
+  from the configuration port into the tone map's gap setup
+  (``make synth-large-in_color``, before the direct transfer selections were
+  merged; its earlier misses on the floating-point matrix were fixed).
+  Output colour misses by 6 ps on the output address unit's 40-bit lane
+  address add (``make synth-large-out_color``), after the floating-point
+  matrix add was split into quarters with registered carry picks (it gave
+  -104 ps and then -154 ps on that add); a carry select in the fixed-point
+  matrix gave -18 ps and was not kept. Synthesis builds wide adds as carry
+  ripples, which is why 40-bit adds sit at the limit. The small build taken
+  whole gave -107 ps on the cache fill buffer's queue shift with the RTL
+  before this round's cache changes (``make synth-small-top``, 65 minutes of
+  wall time). The cache (+8 ps, a split fill-request address add and the
+  line state written a clock after the allocation) and geometry (+4 ps) now
+  meet. Netlist slacks, which include the fan-out of single registers into
+  many RAM macro pins, stay negative in geometry, input colour, the cache
+  and the small build.
 * Downscale rates are set by the footprint path, because the strip-buffer
   path is not built (see below): a downscale quad takes as many 8x5
   footprints, or 16x5 wide pairs, as its tap blocks need, and the source
@@ -57,7 +59,7 @@ TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit t
   (a quarter withheld) caps the rate near 2.1 pixels per clock. Source fills
   then take 406 clocks on average, as they queue behind the TNR reads. In its
   unit testbench the intake waits on the walk two tiles back.
-* Mesh warps: the whole block gives 2.035, 3.584 and 3.704 pixels per clock
+* Mesh warps: the whole block gives 2.054, 3.588 and 3.705 pixels per clock
   at spacings 1, 4 and 16 without read stalls (``perf_warp``), against 2.31,
   3.97 and 3.97 from the geometry engine's own testbench, which reads only
   the mesh. At spacing 1 the mesh and source reads fill the read bus; at 4
