@@ -26,4 +26,5 @@ rtl/in_color/afl_in_color_bind.sv
 dv/unit/fp16/afl_fp16_model_pkg.sv
 -f dv/env/afl_env.f
 -f dv/model/afl_model.f
+dv/unit/in_color/afl_in_color_tb_pkg.sv
 dv/unit/in_color/tb_afl_in_color.sv

@@ -12,4 +12,5 @@ rtl/common/afl_ram_nr1w.sv
 rtl/common/color/afl_lut_bank.sv
 -f dv/env/afl_env.f
 -f dv/model/afl_model.f
+dv/unit/in_color/afl_in_color_tb_pkg.sv
 dv/unit/in_color/tb_afl_lut_lane.sv
