@@ -1042,7 +1042,7 @@ large blender         61         -157         35,197     17,612       23,096  64
 large TNR             8          -430         113,884    25,894       62,933  82 fakeregfile_128x64, 12 fakeregfile_64x64, 7 fakeregfile_32x46                                                            ``make synth-large-tnr``
 large output color    -6         -321         67,854     0            81,339  none                                                                                                                        ``make synth-large-out_color`` at 173e1b8
 large write DMA       6          -37          6,176      1,731        8,422   21 fakeregfile_32x46                                                                                                        ``make synth``
-small whole (*)       -107       -2798        534,192    70,194       585,250 114 fakeregfile_128x64, 72 fakeram_64x20, 24 fakeram7_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth-small-top`` at 54fb1e8
+small whole (*)       -147       -2883        533,045    70,194       586,921 114 fakeregfile_128x64, 72 fakeram_64x20, 24 fakeram7_128x64, 21 fakeregfile_32x46, 16 fakeram7_64x256, 3 fakeregfile_64x64 ``make synth-small-top`` at 7212134
 ===== =============== ========== ============ ========== ============ ======= =========================================================================================================================== =========================================
 
 The latest path of each run by the estimate:
@@ -1063,7 +1063,7 @@ large blender         61         g_lane[0].u_lane.dst_q[4][49] to g_lane[0].u_la
 large TNR             8          u_core.g_lane[3].g_channel[2].u_bilateral.index_q[108] to u_core.g_lane[3].g_channel[2].u_bilateral.weight_q[170]
 large output color    -6         u_addr.lane_base_q[0] to u_addr.addr_q[31]
 large write DMA       6          g_client[2].u_gather.word_q[25] to g_client[2].u_gather.u_seg_skid.skid_valid_q
-small whole (*)       -107       u_cache.u_latency.u_fifo.g_ram.head_valid_q to u_cache.u_fill_buf.words_q[1688]
+small whole (*)       -147       u_unpack.u_in_skid.out_data_q[209] to u_unpack.plan_q[481]
 ===== =============== ========== ===========================================================================================================================
 
 The input colour unit is timed a little differently. Its LUT banks hold 112
@@ -1164,16 +1164,14 @@ each read by all four lanes, and the delay lines of its ten segments carry
 the 512-bit value of the quad beside every one of the 112 arithmetic stages
 (57 Kbit).
 
-The small build taken whole (*) ran on 54fb1e8, before the cache and matrix
-changes above, in 26 minutes of processor time (65 minutes at a machine load
-of 60 to 90) and 6.8 GB. It misses by 107 ps by the timing of the whole,
-from the latency FIFO's head through the fill buffer's write pick to the
-shift of its 16-word queue (``pop`` depends on whether the oldest word is
-written in the same clock). The estimate's own paths are the high half of
-the ``afl_mat34_float`` add in OCSC0 (-26 ps) and in the input colour's LMS
-to RGB matrix (-19 ps), both changed since. The netlist figure (-2,798 ps)
-is the EOTF curve capture's entry flag driving the address of the
-curve-store macros. The small build was not run again on the current RTL.
+The small build taken whole (*) ran on 7212134 in 40 minutes of wall time
+at a machine load of about 55. It misses by 147 ps on the unpack unit's
+footprint plan, from its input skid buffer, a path that the large build's
+unpack run (0 ps) does not show. The netlist figure (-2,883 ps) is the EOTF
+curve capture's entry flag driving the address of the curve-store macros.
+An earlier run on 54fb1e8, before the cache and matrix changes above, gave
+-107 ps from the latency FIFO's head through the fill buffer's write pick to
+the shift of its 16-word queue.
 
 RAM macros
 ~~~~~~~~~~

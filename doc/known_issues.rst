@@ -40,9 +40,11 @@ TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit t
   -104 ps and then -154 ps on that add); a carry select in the fixed-point
   matrix gave -18 ps and was not kept. Synthesis builds wide adds as carry
   ripples, which is why 40-bit adds sit at the limit. The small build taken
-  whole gave -107 ps on the cache fill buffer's queue shift with the RTL
-  before this round's cache changes (``make synth-small-top``, 65 minutes of
-  wall time). The cache (+8 ps, a split fill-request address add and the
+  whole misses by 147 ps on the unpack unit's footprint plan, from its input
+  skid buffer (``make synth-small-top`` on the current RTL, 40 minutes of
+  wall time); the run before the cache changes gave -107 ps on the cache fill
+  buffer's queue shift, which no longer leads. No timing change has been
+  tried on the small build's unpack path. The cache (+8 ps, a split fill-request address add and the
   line state written a clock after the allocation) and geometry (+4 ps) now
   meet. Netlist slacks, which include the fan-out of single registers into
   many RAM macro pins, stay negative in geometry, input colour, the cache
