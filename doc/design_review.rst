@@ -52,12 +52,12 @@ First review
      - Multi-plane warps need two or three reads per quad, so NV12 warps run at 2.0 or 1.3 pixels per clock.
      - medium
      - Accepted; the rates are stated in the specification and the throughput target is for 1:1 and upscale.
-     - ``perf_warp_yuv``: 1.828 pixels per clock with 2-tap chroma and 1.751 with 5-tap chroma, checked against 90 % of the stated 2.0; ``perf_yuv_4layer`` with a warp gives 2.008 and 1.905.
+     - ``perf_warp_yuv``: 1.830 pixels per clock with 2-tap chroma and 1.750 with 5-tap chroma, checked against 90 % of the stated 2.0; ``perf_yuv_4layer`` with a warp gives 2.013 and 1.898.
    * - 7
      - Fetching mesh points only two grid rows ahead leaves 32 to 128 cycles at small spacings and every pass starts without mesh data.
      - medium
      - Mesh reads run at least 256 cycles of walk ahead, and the next pass's first rows are fetched during the current pass.
-     - ``perf_warp`` at spacings 1, 4 and 16: 2.054, 3.588 and 3.705 pixels per clock, checked against 90 % of the whole-block rates that "Performance" states; passes at 4 and 16 do not wait on the mesh, spacing 1 waits throughout (stated). ``dv/unit/geom`` (``tb_afl_geom_warp``) reports the mesh rate per spacing.
+     - ``perf_warp`` at spacings 1, 4 and 16: 2.042, 3.582 and 3.704 pixels per clock, checked against 90 % of the whole-block rates that "Performance" states; passes at 4 and 16 do not wait on the mesh, spacing 1 waits throughout (stated). ``dv/unit/geom`` (``tb_afl_geom_warp``) reports the mesh rate per spacing.
    * - 8
      - TNR with output flip or transpose receives the drain in output order, so its kept columns come from the wrong side.
      - high

@@ -18,15 +18,15 @@ target                                           required     measured          
 ================================================ ============ ================================================ ==========================================
 four ARGB8 layers at 1:1, 512x256                >= 3.5       3.951 pixel-layers per clock                     ``make test`` (perf_4layer)
 four ARGB8 layers upscaled 1.5x with 5 taps      >= 3.5       3.894 pixel-layers per clock                     ``make test`` (perf_scale)
-four NV12 layers at 1:1 / 2x upscale, 2 taps     >= 3.5       3.867 / 3.929 pixel-layers per clock             ``make test`` (yuv_perf_4layer)
-four tone-mapped layers with their own curves    >= 3.5       3.724 pixel-layers per clock                     ``make test`` (color_curves_4layer)
-one ARGB8 layer per line shape                   >= 3.5       3.746 or more with every shape                   ``make test`` (perf_shapes)
+four NV12 layers at 1:1 / 2x upscale, 2 taps     >= 3.5       3.870 / 3.929 pixel-layers per clock             ``make test`` (yuv_perf_4layer)
+four tone-mapped layers with their own curves    >= 3.5       3.725 pixel-layers per clock                     ``make test`` (color_curves_4layer)
+one ARGB8 layer per line shape                   >= 3.5       3.747 or more with every shape                   ``make test`` (perf_shapes)
 accuracy, 10-bit codes within 1 / 2 codes        99.9 / 99.99 100.0000 % / 100.0000 % of 307,200 codes         ``make test`` (color_accuracy)
 geometry, positions within 1/64 pixel            99.9 %       100.000 % perspective, affine and mesh           ``make test`` (tb_afl_geom_warp)
-scale rate, 1:1 down to 2:1, any tap count       4 px/clk     5 taps at 2:1: 1.175; 10 taps: 0.923 at 1:1,     ``make test`` (perf_scale, perf_tap10)
-                                                              0.811 at 2:1
-scale rate at 4:1                                >= 2 px/clk  5 taps: 0.300; 10 taps: 0.248                    ``make test`` (perf_scale, perf_tap10)
-TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit testbench, 1.99 at the top      ``make test`` (tb_afl_tnr, tnr_perf)
+scale rate, 1:1 down to 2:1, any tap count       4 px/clk     5 taps at 2:1: 1.173; 10 taps: 0.928 at 1:1,     ``make test`` (perf_scale, perf_tap10)
+                                                              0.855 at 2:1
+scale rate at 4:1                                >= 2 px/clk  5 taps: 0.301; 10 taps: 0.265                    ``make test`` (perf_scale, perf_tap10)
+TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit testbench, 2.01 at the top      ``make test`` (tb_afl_tnr, tnr_perf)
 600 MHz, unit by unit (synthesis estimate)       >= 0 ps      11 of 13 large units meet; see below             ``make synth-large-<unit>``, ``make synth``
 ================================================ ============ ================================================ ==========================================
 
@@ -52,16 +52,16 @@ TNR at 1:1, keeping up with the drain            4 px/clk     3.61 in its unit t
 * Downscale rates are set by the footprint path, because the strip-buffer
   path is not built (see below): a downscale quad takes as many 8x5
   footprints, or 16x5 wide pairs, as its tap blocks need, and the source
-  reads then set the rate. ``perf_scale`` gives one 5-tap layer 1.175 pixels
-  per clock at 2:1 and 0.300 at 4:1; ``perf_tap10`` gives one layer with
-  10x10 taps 0.923 at 1:1, 0.811 at 2:1 and 0.248 at 4:1.
+  reads then set the rate. ``perf_scale`` gives one 5-tap layer 1.173 pixels
+  per clock at 2:1 and 0.301 at 4:1; ``perf_tap10`` gives one layer with
+  10x10 taps 0.928 at 1:1, 0.855 at 2:1 and 0.265 at 4:1.
 * TNR at the top level is bound by the read bus: ``tnr_perf`` reads 11.3
   bytes a pixel (source 4, previous frame 4.4, previous alpha 2.1, apron 0.9)
   and the R channel is busy on 97 % of the clocks, which at 24 bytes a clock
   (a quarter withheld) caps the rate near 2.1 pixels per clock. Source fills
   then take 406 clocks on average, as they queue behind the TNR reads. In its
   unit testbench the intake waits on the walk two tiles back.
-* Mesh warps: the whole block gives 2.054, 3.588 and 3.705 pixels per clock
+* Mesh warps: the whole block gives 2.042, 3.582 and 3.704 pixels per clock
   at spacings 1, 4 and 16 without read stalls (``perf_warp``), against 2.31,
   3.97 and 3.97 from the geometry engine's own testbench, which reads only
   the mesh. At spacing 1 the mesh and source reads fill the read bus; at 4
