@@ -141,8 +141,10 @@ Weaknesses found by reasoning or review
   one-clock reset meets a quad in the walk's address stage, which the front
   end and the reset rule never give. M39 is proved equivalent by eqy in about
   ten processor-minutes, the longest row of ``make mutants``.
-* ``.ci/run`` takes about 48 minutes on an 8-core machine, against an aim of
-  ten: the simulator rows hold about 18,000 s of run time. The simulator's
+* ``.ci/run`` took 75 minutes (4,472 s) on an 8-core machine, against an aim
+  of ten, with a synthesis run beside it for its first 40 minutes: the
+  simulator rows hold about 18,000 s of run time, and the mutant step waits
+  about 11 minutes on M33, whose fault makes a checker write a 10 GB log. The simulator's
   compile cache keeps no image of the whole-top testbench, so every top-level
   row compiles it again (about 2.5 s each). Verilator models are built at
   -O0, so the ``tb_afl_out_color`` run under Verilator takes 75 s instead of
