@@ -260,6 +260,20 @@ module tb_afl_in_color;
     end
   end
 
+  // One quad in, valid withheld at random, with the output it must give
+  task automatic send_quad(input afl_src_quad_t wide, input afl_quad_pix_t expectation);
+    @(negedge clk);
+    quad_in.valid = $urandom_range(0, 9) != 0;
+    quad_in.data  = wide;
+    while (!quad_in.valid) begin
+      @(negedge clk);
+      quad_in.valid = $urandom_range(0, 9) != 0;
+    end
+    expected.push_back(expectation);
+    @(posedge clk);
+    while (!quad_in.ready) @(posedge clk);
+  endtask
+
   initial begin
     errors = 0;
     checked = 0;
@@ -317,16 +331,7 @@ module tb_afl_in_color;
       for (int i = 0; i < PPC; i++) begin
         wide.pixel[i] = src_pixel_widen(item.pixel[i]);
       end
-      @(negedge clk);
-      quad_in.valid = $urandom_range(0, 9) != 0;
-      quad_in.data  = wide;
-      while (!quad_in.valid) begin
-        @(negedge clk);
-        quad_in.valid = $urandom_range(0, 9) != 0;
-      end
-      expected.push_back(predict(item));
-      @(posedge clk);
-      while (!quad_in.ready) @(posedge clk);
+      send_quad(wide, predict(item));
     end
     @(negedge clk);
     quad_in.valid = 1'b0;
@@ -352,16 +357,7 @@ module tb_afl_in_color;
                 random_word(cfg.cfg.slot[wide.quad.slot].fmt.pixel_format == FMT_FP16_RGBA);
           end
         end
-        @(negedge clk);
-        quad_in.valid = $urandom_range(0, 9) != 0;
-        quad_in.data  = wide;
-        while (!quad_in.valid) begin
-          @(negedge clk);
-          quad_in.valid = $urandom_range(0, 9) != 0;
-        end
-        expected.push_back(predict_chain(wide));
-        @(posedge clk);
-        while (!quad_in.ready) @(posedge clk);
+        send_quad(wide, predict_chain(wide));
       end
       @(negedge clk);
       quad_in.valid = 1'b0;
