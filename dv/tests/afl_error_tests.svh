@@ -309,3 +309,81 @@ class afl_desc_error_queued_test extends afl_vpp_test;
     run_small_job("after the descriptor error");
   endtask
 endclass
+
+// QUEUE_STATUS fields while a job runs with two behind it, while it is aborted and afterwards
+class afl_queue_status_test extends afl_vpp_test;
+  // REPORTS counts reports nobody pops here
+  localparam bit [31:0] NO_REPORTS = 32'hFFFF_F0FF;
+
+  function new();
+    super.new("queue_status");
+    watchdog_cycles = 3000000;
+  endfunction
+
+  function bit [31:0] expected_status(int unsigned queued, bit active, bit aborting);
+    bit [31:0] value = 0;
+    value[REG_QUEUE_STATUS_QUEUED_LSB+:3] = 3'(queued);
+    value[REG_QUEUE_STATUS_ACTIVE_LSB] = active;
+    value[REG_QUEUE_STATUS_FULL_LSB] = queued == 4;
+    value[REG_QUEUE_STATUS_ABORTING_LSB] = aborting;
+    value[REG_QUEUE_STATUS_NEXT_SEQ_LSB+:16] = next_seq;
+    return value;
+  endfunction
+
+  task check_status(string when, int unsigned queued, bit active, bit aborting);
+    bit [31:0] queue_status;
+    bit [31:0] expected = expected_status(queued, active, aborting);
+    bit slverr;
+    env.apb.read(REG_QUEUE_STATUS, queue_status, slverr);
+    afl_log::check(((queue_status ^ expected) & NO_REPORTS) == 0, name, $sformatf(
+                   "%s: QUEUE_STATUS 0x%08h, expected 0x%08h under 0x%08h",
+                   when,
+                   queue_status,
+                   expected,
+                   NO_REPORTS
+                   ));
+  endtask
+
+  virtual task run();
+    afl_job running = new_job("running");
+    afl_job queued[2];
+    bit [31:0] queue_status;
+    bit matched;
+
+    running.make_copy(192, 96);
+    running.make_layer(1, FMT_A8B8G8R8, 192, 96, 0, 0, 0, 0, 192, 96);
+    running.source_over(1);
+    prepare(running);
+    foreach (queued[i]) begin
+      queued[i] = new_job($sformatf("queued %0d", i));
+      queued[i].make_copy(32, 8);
+      queued[i].place(heap);
+      queued[i].load(sb.image);
+      queued[i].add_descriptor_guard(env.mem);
+    end
+    check_status("after reset", 0, 1'b0, 1'b0);
+
+    // one running, two waiting
+    ring(running);
+    foreach (queued[i]) ring(queued[i]);
+    env.apb.poll(REG_QUEUE_STATUS, 32'h8, 32'h8, 5000, queue_status, matched);
+    afl_log::check(matched, name, $sformatf("ACTIVE never set, QUEUE_STATUS 0x%08h", queue_status));
+    check_status("running", 2, 1'b1, 1'b0);
+
+    // the aborted job drains with ACTIVE and ABORTING set
+    wait_writes(64, 200000);
+    env.apb.write_check(REG_CTRL, 32'h1);
+    check_status("just after the abort", 0, 1'b1, 1'b1);
+    env.apb.poll(REG_QUEUE_STATUS, 32'h8, 32'h0, 20000, queue_status, matched);
+    afl_log::check(matched, name, $sformatf("ACTIVE still set, QUEUE_STATUS 0x%08h", queue_status));
+    check_status("after the abort", 0, 1'b0, 1'b0);
+    check_report(running, END_ABORTED, ERR_NONE, 1'b0, 3'd0, 1'b0);
+    env.mem.wait_idle(10000);
+    sb.expect_partial(running, 1'b0);
+    check_irq(IRQ_ABORTED);
+    sb.check("abort");
+
+    run_small_job("after the abort");
+    check_status("idle again", 0, 1'b0, 1'b0);
+  endtask
+endclass

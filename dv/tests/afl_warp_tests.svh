@@ -271,6 +271,49 @@ class afl_warp_mesh_test extends afl_warp_test;
   endtask
 endclass
 
+// Mesh spacings of 32, 64 and 128, alone and mixed with narrow ones in four by four regions
+class afl_warp_mesh_wide_test extends afl_warp_test;
+  function new();
+    super.new("warp_mesh_wide");
+    watchdog_cycles = 6000000;
+  endfunction
+
+  virtual task run();
+    real value[6];
+    int unsigned spacings[3] = '{5, 6, 7};
+    slow_memory();
+    foreach (spacings[i]) begin
+      afl_job job = output_job($sformatf("mesh spacing %0d", 1 << spacings[i]), 204, 76);
+      warp_layer(job, 0, random_source_format(), GEO_MESH, 2, 2, 200, 72, 196, 76, i);
+      rotation(5.0 + 4.0 * i, 0.95, 1.0, 100.0, 36.0, 98.0, 38.0, value);
+      set_mesh(job.slots[0], 1, 1, spacings[i], spacings[i], value, 2.5);
+      job.slots[0].src_mask_fill = 1'(i % 2);
+      run_job(job);
+    end
+
+    begin
+      afl_job job = output_job("mesh 4x4 regions up to 128", 300, 160);
+      afl_slot_cfg slot;
+      warp_layer(job, 0, random_source_format(), GEO_MESH, 0, 0, 300, 160, 296, 164, 1);
+      slot = job.slots[0];
+      rotation(-9.0, 1.0, 0.95, 150.0, 80.0, 148.0, 82.0, value);
+      slot.geom.nonfixed_patch = 1'b1;
+      slot.geom.hor_region_num = 2'd3;
+      slot.geom.ver_region_num = 2'd3;
+      slot.geom.region_width   = '{128, 70, 40, 62};
+      slot.geom.region_height  = '{40, 64, 32, 24};
+      slot.geom.log2_hor_space = '{7, 5, 6, 3};
+      slot.geom.log2_ver_space = '{6, 3, 5, 7};
+      slot.geom.size_mesh();
+      slot.geom.warp_points(value, 3.0);
+      job.make_layer(1, FMT_A8B8G8R8, 300, 160, 0, 0, 0, 0, 300, 160);
+      job.source_over(1);
+      job.slots[1].k1 = 16'h4000;
+      run_job(job);
+    end
+  endtask
+endclass
+
 // Mesh read errors end the job in READ_BUS; mesh and filter configuration errors are refused
 class afl_warp_mesh_errors_test extends afl_warp_test;
   function new();
