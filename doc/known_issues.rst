@@ -286,6 +286,33 @@ Not built yet
   ``afl_geom_pkg``; the duplicates tool lists both pairs.
 * Place and route.
 
+Not tested
+----------
+
+These features of the requirements have no top-level row that checks them,
+or are seen only through a rate:
+
+* The geometry target (positions within 1/64 pixel for 99.9 % of a
+  4096x2160 destination) is measured only by the unit testbench
+  ``tb_afl_geom_warp``. The top-level warp rows compare the block with the
+  reference model bit for bit on small frames.
+* The read path's 32 bursts in flight are not counted at the top level. The
+  memory model logs the most reads it saw in flight, and ``perf_shapes``
+  shows the rate that needs them, but no row fails on the count.
+* The 8x5 footprint a clock, the stalls under strong minification and the
+  double-buffered tile accumulators are seen only in the rates of
+  ``perf_scale``, ``perf_tap10``, ``perf_scale_narrow`` and
+  ``perf_4layer``. Below 1:1 those rows have no pass rule.
+* ``perf_strip_4layer`` has run only with 256Bx1 lines (design review row
+  23), and ``tb_afl_rsmp_strip`` does not count clocks per pass (row 17).
+* A surface shared by two slots with one cache way per shape, and the rates
+  of warps of planar YUV sources.
+
+``config_reserved``, ``queue_status`` and ``warp_mesh_wide`` close three
+earlier gaps: the reserved codes and colour chain rules that no test
+provoked, QUEUE_STATUS.ACTIVE and ABORTING while set, and mesh spacings of
+32 to 128 pixels. They passed at ad0176f and run only in ``make regress``.
+
 Netlists
 --------
 
