@@ -64,6 +64,17 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# Timing repair
+# Global routing put the output colour's clock tree 60 ps slower than
+# extraction did (364 against 304 ps to a matrix register at WC). The hold
+# buffers on its configuration inputs were sized for the slower tree, which
+# cost 103 ends fed from ports up to 54 ps of setup, while the same inputs
+# kept about 50 ps of hold at BC. The repairs keep 80 ps of setup in hand
+# to cover the difference.
+ifeq ($(DESIGN_NAME),afl_syn_out_color)
+export SETUP_SLACK_MARGIN = 80
+endif
+
 # Hooks
 export POST_SYNTH_TCL = $(AFL_PNR_DIR)/drop_open_ports.tcl
 export POST_FINAL_REPORT_TCL = $(AFL_PNR_DIR)/signoff.tcl
