@@ -1929,34 +1929,40 @@ to be laid out at reduced sizes, and the only reduced sizes that the RTL has
 are those of the small build (four slots, two pixels per clock, 128-bit
 AXI). Such a unit is synthesized behind its own wrapper with the small
 build's file list (``make synth-small-<unit>``) and laid out with
-``make pnr-small-<unit>``. Most units stay far past 40,000 cells even there.
-Cell counts by synthesis of the RTL at ae49664:
+``make pnr-small-<unit>``. Most units stay far past 40,000 cells even there,
+and unpack does not shrink at all, because its chroma row engines do not
+depend on the pixels per clock. Cell counts by synthesis (large build at
+ae49664, small units at ad0176f with ``SYNTH_STAGES=1``, whose RTL of these
+units is the same):
 
-=============== =========== =========== ================================
+=============== =========== =========== =====================================
 unit            large build small build laid out
-=============== =========== =========== ================================
-tile scheduler  13,190                  large build
-chroma windows  15,215                  large build
-read DMA        14,489                  large build
-write DMA       29,404                  large build
-geometry        235,876     113,555     small build
-blender         128,193     74,550      small build
-surface cache   328,757     295,089     small build
-front end       300,771     296,894     small build
-output colour   487,210     not run     no
-unpack and CUPS 550,202     not run     no
-TNR             828,887     623,759     no
-input colour    1,775,673   not run     no
-resampler       unfinished  not run     no
+=============== =========== =========== =====================================
+tile scheduler  13,190                  large build, met
+chroma windows  15,215                  large build, met
+read DMA        14,489                  large build, met
+write DMA       29,404                  large build, met
+geometry        235,876     113,555     small build, met
+blender         128,193     74,550      small build, met
+surface cache   328,757     295,089     small build, met
+front end       300,771     296,894     small build, met
+output colour   487,210     299,611     small build, met (second attempt)
+unpack and CUPS 550,202     551,595     no
+TNR             828,887     623,759     small build, missed hold and setup
+input colour    1,775,673   1,125,681   floorplan only
+resampler       1,835,948   1,097,357   no
 small build                 3,748,446   no
-=============== =========== =========== ================================
+=============== =========== =========== =====================================
 
-The last six rows were not laid out in this round. The small front end took 26
-minutes and 5.5 GB for 388,503 cells after layout, so each of the units from
-487,000 cells up would take from half an hour to a few hours and up to about
-25 GB, beside the other jobs of the shared machine. The small build whole has
-ten times the small front end's cells, which at the same rate is about 55 GB,
-more than twice the machine's memory.
+Memory sets what this machine (23 GB, shared) can lay out. The small TNR
+peaked at 8.6 GB in its clock tree stage for 623,759 cells, and the runs
+above took 13 to 19 KB per synthesized cell at their peak. The small input
+colour unit and the resampler would need 15 to 21 GB each, which never came
+free beside the other runs, so the input colour unit stopped after its
+floorplan and the resampler was not started. Unpack waited behind TNR and
+output colour and was not started either. The small build whole has six
+times the small TNR's cells, about 50 GB at the same rate, more than twice
+the machine's memory.
 
 Results
 ~~~~~~~
@@ -2017,6 +2023,49 @@ utilization from the command line, with the settings of 74f8e09, and
 5bb69d8 then sets it for the cache alone. The cache has the smallest setup
 margin of the routed units (8.8 ps at WC) and the largest peak memory
 (7.8 GB).
+
+The second round of layout ran at ad0176f on netlists of ``make
+synth-small-<unit> SYNTH_STAGES=1``, three cores a run, with the settings of
+ad0176f unless the row says otherwise:
+
+===================  =======  ======  ========  ======  ========  =======  ========  =======  ===  ======  =======  =======
+run                  cells    macros  area um2  util %  WC setup  WC hold  BC setup  BC hold  DRC  routed  minutes  peak GB
+===================  =======  ======  ========  ======  ========  =======  ========  =======  ===  ======  =======  =======
+small/out_color (1)  353,814  0       48,019    50      -53.6     50.8     692.8     16.9     0    yes     9.5      4.6
+small/out_color (2)  357,468  0       48,116    50      44.6      46.1     749.6     11.0     0    yes     10.8     4.6
+small/tnr (2)        749,751  114     116,584   49      -95.1     -161.8   651.2     -127.5   0    yes     73.6     8.3
+===================  =======  ======  ========  ======  ========  =======  ========  =======  ===  ======  =======  =======
+
+The output colour unit's first attempt missed setup at WC by 53.6 ps on 103
+ends fed from its configuration inputs. Global routing put its clock tree
+about 60 ps later than the placement estimate (364 against 304 ps to a
+matrix register at WC), and the hold buffers on those inputs were sized
+for the later clock, which left their setup short. The second attempt keeps
+80 ps of setup in hand during the repairs (``SETUP_SLACK_MARGIN`` for this
+unit in ``pnr/config.mk``) and meets both corners. Its netlist grew by
+3,654 cells.
+
+The small TNR unit fails hold at both corners in both attempts, and setup
+at WC in the second. Its clock tree has 11 to 12 levels with an insertion
+delay of about 490 ps at WC and 300 ps at BC, while the inputs have an
+early delay of 20 ps, so every short path from a configuration input must
+be delayed by nearly the whole insertion delay. All 1,623 failing hold ends
+at WC start at an input port, and so do 2,792 of the 2,807 at BC. The same
+cones (the row address products and sums of the TNR frame and alpha
+surface, and the bilateral weights) also carry register paths with 1 to
+22 ps of setup slack, so a hold buffer in front of such a register breaks
+setup. The first attempt was stopped during global routing, after its hold
+repair had ended at -167.8 ps with setup at -11.2 ps, because no later
+stage repairs timing. The second placed the cells at a density of 0.52
+instead of 0.60 to give the hold buffers room, which made the clock tree
+one level deeper and hold worse (-261.8 ps after global routing); it
+routed cleanly and is the row above. That setting was not kept. In the
+chip, the flops that drive these inputs sit on the same clock tree, so the
+hold that the unit needs is set by the skew between the two ends, not by
+the insertion delay. Constraints that give the inputs the launching
+clock's latency, or registers where the configuration enters the unit,
+would remove most of these paths. Neither was tried, because both change
+what the other routed units were measured with.
 
 Verification
 ------------
@@ -2211,3 +2260,37 @@ named, so that the netlist cannot start in a state that the RTL never
 reaches. With ``EQUIV_RESET=rst_n=0`` held for 2 clocks and a wall limit of
 780 s, it again found no relation and ended without an answer at the limit.
 
+
+The routed netlists of six more runs were proved at ad0176f, whose RTL of
+these units is that of ae49664, with ``make synth-BUILD-UNIT
+SYNTH_STAGES=1`` and ``make equiv-BUILD-UNIT EQUIV_NETLIST=<the run's
+6_final.v> EQUIV_NAME=routed``, two threads and the default limit of 6 GB.
+Each netlist written with stages is byte for byte the one that the layout
+read. Cells count the instances of the routed netlist, macros included, and
+the flops go from the RTL's registers to the routed netlist's.
+
+========================= ======= ======= ===================== ======= ========= ========== ===========
+routed run                cells   macros  flops, RTL to netlist outputs result    wall clock peak memory
+========================= ======= ======= ===================== ======= ========= ========== ===========
+chroma windows, large     21,577  0       3,321 to 3,013        329     proved    20 s       1.5 GB
+write DMA, large          41,582  21      8,465 to 8,419        364     proved    14 s       1.4 GB
+blender, small            94,702  64      15,127 to 14,729      203     proved    71 s       2.7 GB
+geometry, small           134,435 0       37,905 to 30,683      526     proved    422 s      4.7 GB
+front end, small          388,506 3       110,476 to 96,763     45,350  proved    114 s      4.4 GB
+surface cache, small      413,264 43      34,028 to 33,920      2,882   proved    261 s      4.3 GB
+output colour, small (1)  353,814 0       69,782 to 59,188      472     no answer 3,587 s    4.9 GB
+========================= ======= ======= ===================== ======= ========= ========== ===========
+
+The routed netlists hold no fill or tap cells, so nothing had to be left
+out of them. Besides the dropped ports, the router removed a few flops
+whose outputs reached nothing once those ports were gone (three
+``burst_upper_q`` flops of the write DMA, seven bits of the geometry's pair
+split and strip walk, three of the output colour's OETF capture sum), and
+the proofs cover that. The output colour row is its first layout attempt
+(1), which missed setup. Its proof ended at the budget of 1,800 s and again
+at 3,600 s (``EQUIV_BUDGET_S=3600``), each time with about 1,200 compare
+points undecided, all of them the top bits of 36-bit colour matrix products
+one clock in, with 4.9 of its 6 GB used. A reset would not settle product
+bits, so none was tried. The synthesized netlist of the same unit gave no
+answer at 1,800 s either, with 1,773 points open on the same registers, so
+the checker, not the router, is what stops at these products.

@@ -67,8 +67,11 @@ cover point bins hit or listed                   every bin    249 of 249 hit (se
 coverage run time on 8 cores                     about 8 min  390 s (6 cores, beside a two-core CI run)        ``make coverage``
 600 MHz, unit by unit (synthesis estimate)       >= 0 ps      11 of 13 units, small build whole -59 ps (see    ``make synth`` at ae49664
                                                               below)
-layout at 1,666 ps, WC and BC, routed, no DRC    every run    8 of 8 runs; 5 units and the small build whole   ``make pnr-large-<unit>``, ``make pnr-small-<unit>``
-                                                              not laid out (see below)
+layout at 1,666 ps, WC and BC, routed, no DRC    every run    9 of 10 runs; TNR misses hold and setup;         ``make pnr-large-<unit>``, ``make pnr-small-<unit>``
+                                                              unpack, input colour, resampler and the small
+                                                              build whole not laid out (see below)
+routed netlists proved equal to the RTL          every run    8 of the 9 runs that met; output colour          ``make equiv-<build>-<unit>`` with ``EQUIV_NETLIST``
+                                                              (first attempt's netlist) gave no answer
 ================================================ ============ ================================================ ==========================================
 
 * Synthesis: input colour misses by 148 ps (``make synth`` at ae49664, the
@@ -82,6 +85,11 @@ layout at 1,666 ps, WC and BC, routed, no DRC    every run    8 of 8 runs; 5 uni
   netlist figure (-307 ps) is the domain change's leading-one register into
   its FP16 result. Splitting the interpolation's fraction in halves timed
   33 ps worse and was taken back too.
+* Synthesis of the input colour unit at the small build's sizes
+  (``make synth-small-in_color`` at ad0176f) misses by 75 ps, on the ICtCp
+  matrix's products and sums after a register with a fan-out of 54. The
+  small output colour, unpack, TNR and resampler units meet (21, 7, 15 and
+  24 ps to spare), and their layouts are in the design notes.
 * Output colour's OCSC0 latency is a number in its package that must stay
   one above the float matrix's latency, which this round raised from 8 to 9
   clocks. No elaboration check ties the two together; a mismatch shows as a
@@ -229,18 +237,30 @@ layout at 1,666 ps, WC and BC, routed, no DRC    every run    8 of 8 runs; 5 uni
 Layout
 ------
 
-``make pnr`` does not pass, because most units were not laid out. The runs
-that were made are listed in the layout section of the design notes.
+``make pnr`` does not pass. Nine runs meet both corners, the small TNR
+unit misses hold and setup after two attempts, and four runs were not made.
+The runs are listed in the layout section of the design notes.
 
-* Not laid out at either size: unpack (550,202 cells in the large build),
-  the resampler (its synthesis in the large build had not finished), input
-  colour (1,775,673), output colour (487,210) and TNR (828,887 large,
-  623,759 small). The small build whole has 3,748,446 cells and was not
-  laid out either. These units
-  are past 40,000 cells even at the small build's sizes, which are the only
-  reduced sizes that the RTL has, and at the small front end's 26 minutes
-  and 5.5 GB for 388,503 cells they did not fit this round. The small build
-  whole would need about 55 GB at that rate.
+* The small TNR unit (``make pnr-small-tnr``, 623,759 cells) routes with no
+  DRC violation but misses hold at both corners and setup at WC. The best
+  complete run (the second attempt) gives WC setup -95.1 ps, WC hold
+  -161.8 ps, BC setup 651.2 ps and BC hold -127.5 ps. Nearly every failing
+  hold end starts at a configuration input, whose early delay of 20 ps is
+  set against a clock tree of about 490 ps at WC. Constraints that give the
+  inputs the clock latency of the flops driving them in the chip, or
+  registers where the configuration enters the unit, were not tried.
+* Not laid out: unpack (551,595 cells at the small build's sizes, which are
+  no smaller than the large build's), input colour (1,125,681 at the small
+  build's sizes, floorplan only), the resampler (1,097,357) and the small
+  build whole (3,748,446). Layout here peaks at 13 to 19 KB a synthesized
+  cell, so input colour and the resampler need 15 to 21 GB each and the
+  small build whole about 50 GB, against a machine of 23 GB that other runs
+  shared. Unpack was started last and had not finished when this list was
+  written.
+* The small output colour unit meets both corners only with 80 ps of setup
+  kept in hand during repair (``SETUP_SLACK_MARGIN``), because global
+  routing made its clock tree about 60 ps later than placement had
+  estimated.
 * The small cache (``make pnr-small-cache``) meets setup at WC by 8.8 ps
   only, at a core utilization of 30 %, and took 7.8 GB at its peak.
 * The small blender (``make pnr-small-blender``) routes only because the
@@ -260,6 +280,9 @@ that were made are listed in the layout section of the design notes.
   empty cells, and no DRC or LVS deck was run on it.
 * The layout netlist has fewer ports than the synthesis netlist, because the
   floorplan hook removes the ports that reach no cell.
+* Every unit is laid out alone, with its ports timed against a fifth of the
+  period. No layout joins the units, so the wires between them and the
+  clock tree across the block are not timed.
 
 Not built yet
 -------------
@@ -284,7 +307,6 @@ Not built yet
   ``tb_afl_rsmp_horiz``. ``afl_geom_setup`` and ``afl_geom_strip_walk`` each
   keep their own tap-count, step and clamp functions, which belong in
   ``afl_geom_pkg``; the duplicates tool lists both pairs.
-* Place and route.
 
 Not tested
 ----------
@@ -330,13 +352,20 @@ Netlists
   wall limit of 780 s. A longer run with the reset has not been tried.
 * The resampler, input colour and TNR units have no equivalence proof, and
   neither does the small build whole (3,748,446 cells), whose synthesis run
-  wrote no stages.
+  wrote no stages. Their small-build netlists now have stages
+  (``make synth-small-<unit> SYNTH_STAGES=1`` at ad0176f), but no proof was
+  run on them.
 * The input colour unit and the small build keep ``afl_ram_nr1w`` as a
   module of its own in synthesis. A proof of a netlist with kept modules
   has not been tried.
-* Of the routed netlists only those of the read DMA and the tile scheduler
-  are proved. Fill and tap cells have not been met in a routed netlist yet,
-  because the router's final netlists hold none.
+* Eight routed netlists are proved: the read DMA, tile scheduler, chroma
+  windows and write DMA of the large build, and the blender, geometry,
+  front end and surface cache of the small build. The small output colour
+  unit's routed netlist (first attempt) gave no answer at 1,800 s and at
+  3,600 s, with about 1,200 compare points open, all in the top bits of its
+  36-bit colour matrix products. Its synthesized netlist also gave no answer
+  at 1,800 s on the same registers. The second, passing attempt's netlist
+  was not tried. The routed TNR netlist was not tried either.
 * Four of the proved units (write DMA, blender, front end and surface
   cache) hold an x constant in the RTL, so their proofs let an x of the RTL
   take any value in the netlist. Only the write DMA was also proved without
