@@ -1947,9 +1947,9 @@ blender         128,193     74,550      small build, met
 surface cache   328,757     295,089     small build, met
 front end       300,771     296,894     small build, met
 output colour   487,210     299,611     small build, met (second attempt)
-unpack and CUPS 550,202     551,595     no
+unpack and CUPS 550,202     551,595     placed, stopped
 TNR             828,887     623,759     small build, missed hold and setup
-input colour    1,775,673   1,125,681   floorplan only
+input colour    1,775,673   1,125,681   floorplan, stopped
 resampler       1,835,948   1,097,357   no
 small build                 3,748,446   no
 =============== =========== =========== =====================================
@@ -1960,7 +1960,9 @@ above took 13 to 19 KB per synthesized cell at their peak. The small input
 colour unit and the resampler would need 15 to 21 GB each, which never came
 free beside the other runs, so the input colour unit stopped after its
 floorplan and the resampler was not started. Unpack waited behind TNR and
-output colour and was not started either. The small build whole has six
+output colour, started at the end of the round and was stopped after its
+global placement (5.05 GB so far, -202.7 ps before any clock tree or
+repair). The small build whole has six
 times the small TNR's cells, about 50 GB at the same rate, more than twice
 the machine's memory.
 

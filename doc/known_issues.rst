@@ -255,8 +255,8 @@ The runs are listed in the layout section of the design notes.
   build whole (3,748,446). Layout here peaks at 13 to 19 KB a synthesized
   cell, so input colour and the resampler need 15 to 21 GB each and the
   small build whole about 50 GB, against a machine of 23 GB that other runs
-  shared. Unpack was started last and had not finished when this list was
-  written.
+  shared. Unpack was started last, at the end of the round, and was
+  stopped after global placement.
 * The small output colour unit meets both corners only with 80 ps of setup
   kept in hand during repair (``SETUP_SLACK_MARGIN``), because global
   routing made its clock tree about 60 ps later than placement had
