@@ -25,6 +25,7 @@ rtl/common/afl_arb_wrr.sv
 rtl/common/afl_fifo.sv
 rtl/common/afl_onehot_enc.sv
 rtl/common/afl_recip_seed.sv
+rtl/common/afl_mul.sv
 rtl/common/afl_recip.sv
 rtl/common/afl_ram_pkg.sv
 rtl/common/afl_ram_1r1w.sv
