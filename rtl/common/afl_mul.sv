@@ -20,7 +20,10 @@ module afl_mul #(
   // every mix of signed and unsigned operands
   logic signed [A_WIDTH:0] a_ext;
   logic signed [B_WIDTH:0] b_ext;
+  // The two top bits only repeat the sign
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ProductWidth+1:0] full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign a_ext = {A_SIGNED & a[A_WIDTH-1], a};
   assign b_ext = {B_SIGNED & b[B_WIDTH-1], b};
