@@ -38,6 +38,7 @@ package afl_tests_pkg;
   `include "afl_strip_tests.svh"
   `include "afl_strip_case_tests.svh"
   `include "afl_strip_review_tests.svh"
+  `include "afl_strip_fp16_tests.svh"
   `include "afl_moment_tests.svh"
   `include "afl_unit_cover_tests.svh"
   `include "afl_job_coverage.svh"
@@ -187,6 +188,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_strip_far_window_test)
     `AFL_ADD_TEST(afl_strip_yuv_edges_test)
     `AFL_ADD_TEST(afl_strip_fp16_untapped_test)
+    `AFL_ADD_TEST(afl_strip_fp16_reach_test)
     `AFL_ADD_TEST(afl_perf_scale_narrow_test)
     `AFL_ADD_TEST(afl_cover_tnr_test)
     `AFL_ADD_TEST(afl_cover_frontend_test)
