@@ -66,16 +66,16 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%: | build
 	$(call elab_build,$*,rtl/afl_vpp_$*.f)
 
-# Proofs of dv/formal, every task in parallel. A failed, undecided or timed
-# out task fails the target
+# Proofs of dv/formal, every task in parallel and the longest first. A failed,
+# undecided or timed out task fails the target
 FORMAL_RUNS ?= rd_tracker:ids_large rd_tracker:fill_large rd_dma:large \
   job_frontend:large job_frontend:small wr_gather:large wr_gather:small fifo:burst \
   wr_issue:large wr_issue:small
 FORMAL_JOBS ?= $(or $(JOBS),$(CORES))
 formal: | build
 	@mkdir -p build/formal
-	@printf '%s\n' $(subst :, ,$(FORMAL_RUNS)) | TMPDIR=/tmp TERM=xterm \
-	  xargs -n 2 -P $(FORMAL_JOBS) sh dv/formal/prove.sh
+	@$(PYTHON) dv/formal/order.py $(FORMAL_RUNS) > build/formal/order.txt
+	@TMPDIR=/tmp TERM=xterm xargs -n 2 -P $(FORMAL_JOBS) sh dv/formal/prove.sh < build/formal/order.txt
 
 # Register header, specification tables and testbench offsets from the layout table
 regmap:

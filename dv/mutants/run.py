@@ -24,6 +24,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 OUT = os.path.join(ROOT, "build", "mutants")
 # doc/ goes along because the testbenches read the default filter tables from the specification
 COPY = ["rtl", "dv", "sw", "tools", "doc", "Makefile"]
+# A proof without a time in proof_times.txt is taken to need this many seconds
 PROOF_SECONDS = 600
 # A proof still running after this many seconds fails
 PROOF_TIMEOUT = int(os.environ.get("PROOF_TIMEOUT") or 3600)
@@ -65,6 +66,19 @@ def prove(row, config):
             return "NOT PROVED (time-out)"
     passed = proc.returncode == 0 and os.path.isfile(os.path.join(folder, "PASS"))
     return "EQUIVALENT" if passed else "NOT PROVED"
+
+
+def proof_times():
+    """Processor seconds of each proof, from dv/mutants/proof_times.txt."""
+    times = {}
+    path = os.path.join(ROOT, "dv", "mutants", "proof_times.txt")
+    if os.path.isfile(path):
+        with open(path) as f:
+            for line in f:
+                words = line.split("#", 1)[0].split()
+                if len(words) == 2:
+                    times[words[0]] = float(words[1])
+    return times
 
 
 def enabled_units():
@@ -182,11 +196,12 @@ def main():
     sys.path.insert(0, os.path.join(ROOT, "dv"))
     import run_tests
     times = run_tests.expected_times()
+    proofs_recorded = proof_times()
 
     def expected(row):
-        # A proof takes minutes, so it starts first
+        # A proof takes minutes, so it starts ahead of nearly every test
         if os.path.isfile(os.path.join(ROOT, "dv", "mutants", "equiv", row["id"] + ".eqy")):
-            return PROOF_SECONDS
+            return proofs_recorded.get(row["id"], PROOF_SECONDS)
         return sum(times.get(run["id"], run["timeout"]) for run in run_tests.collect(row["test"], True))
 
     todo.sort(key=expected, reverse=True)
