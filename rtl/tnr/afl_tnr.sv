@@ -99,8 +99,8 @@ module afl_tnr
   // Read clients
   //
   // Requests leave through a skid buffer and responses are registered, so a
-  // client's ready and response bits each reach one register. The fetch
-  // side sees the inner interfaces.
+  // ready reaches only the buffer's control and a response bit one register.
+  // The fetch side sees the inner interfaces.
   typedef struct packed {
     logic [ADDR_W-1:0]   addr;
     logic [7:0]          len;
