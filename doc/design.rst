@@ -1194,7 +1194,8 @@ for everything in flight.
 =================== ============================================================
 module              job
 =================== ============================================================
-``afl_tnr``         tile opening, slot table, fence count, idle status
+``afl_tnr``         edge registers, tile opening, slot table, fence count, idle
+                    status
 ``afl_tnr_fetch``   row ranges and first addresses of a tile, apron gate,
                     previous-frame chroma reads on the apron's client
 ``afl_tnr_rd_rows`` one reader: bursts of up to eight words that never
@@ -1366,6 +1367,46 @@ is reused two tile rows later, the intake also holds a tile's apron writes
 until the walk of the previous tile has begun, which means every earlier
 apron read has returned. This only matters for images one tile wide.
 
+Registers at the edge
+~~~~~~~~~~~~~~~~~~~~~
+
+Everything that enters TNR from another unit is registered before any of
+its logic reads it. The job settings (the TNR section of the descriptor, the
+image size, the OETF enable, the TNR source and the stochastic rounding
+seed) load into edge registers on every clock, and ``job_start`` and
+``job_active`` go through one register each. The unit's clear is the
+registered start, so in the first clock of a job the settings are exactly
+the new job's, as they were at the port, and back-to-back jobs, abort and
+reset see the same sequence as before, one clock later. The bound checker
+asserts that the registered settings hold still from the registered start
+to the end of the job.
+
+The read clients' responses (valid, data, tag, last and error) are
+registered as well, and requests leave through a skid buffer, so a ready
+from the read DMA only reaches the buffer's control. The TNR and alpha
+segments leave through skid buffers too, and the TNR client's fence
+completions are registered. The tap already entered through the intake's
+skid buffer. Each stage adds a clock of latency and none costs rate (the
+unit testbench still gives 3.59 and 3.75 pixels per clock, and
+``tnr_perf`` 2.063 against 2.037 before).
+
+We do this for layout. In the unit's own layout every input has an early
+delay of 20 ps, while the clock reaches the TNR registers about 490 ps
+late at WC, so every short path from an input needs nearly that much hold
+delay. With the settings going straight into the row address products and
+the bilateral weights, the hold buffers landed in cones whose register
+paths had only a few picoseconds of setup, and repairing hold broke setup.
+Now an input ends at a register after at most a multiplexer or a
+handshake gate. Such a path has the whole period for setup, so hold repair
+pads only input-to-register paths and leaves the arithmetic alone.
+
+Each lane of the core keeps its own copy of the bilateral enables, domain
+coefficients and range shifts. A chroma domain coefficient weights up to
+eight taps in each of eight filters (two channels in four lanes), 64
+multiplier inputs, more than one register should drive. The copies trail
+the edge registers by one clock. That is safe because no quad reaches the
+core in the clock of a job start, which the checker also asserts.
+
 Abort, errors and idle
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1373,7 +1414,8 @@ TNR does not look at ``stop``. Started tiles still reach it, it processes
 them, and the write DMA drops what it cannot issue. A tile opened ahead of
 the last one delivered fetches and is then left in its slot. TNR reports
 idle when every received tile has been walked, the pipeline and writer are
-empty and no read is outstanding, and ``job_start`` clears its counters.
+empty, no read is outstanding and the edge registers and skid buffers hold
+nothing, and the registered ``job_start`` clears its counters.
 
 Rate
 ~~~~
@@ -2066,8 +2108,10 @@ chip, the flops that drive these inputs sit on the same clock tree, so the
 hold that the unit needs is set by the skew between the two ends, not by
 the insertion delay. Constraints that give the inputs the launching
 clock's latency, or registers where the configuration enters the unit,
-would remove most of these paths. Neither was tried, because both change
-what the other routed units were measured with.
+would remove most of these paths. Neither was tried in these runs, because
+both change what the other routed units were measured with. The RTL has
+since taken the second way (TNR, "Registers at the edge"), and the unit has
+not been laid out again.
 
 Verification
 ------------
