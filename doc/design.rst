@@ -1400,6 +1400,15 @@ Now an input ends at a register after at most a multiplexer or a
 handshake gate. Such a path has the whole period for setup, so hold repair
 pads only input-to-register paths and leaves the arithmetic alone.
 
+Synthesized at the small build's sizes (``make synth-small-tnr
+SYNTH_STAGES=1`` at 3a8d5ab), the unit meets the clock by the estimate with
+6 ps to spare, with 622,411 cells (623,759 before), 86,484 flops and
+117,951 um2. Its netlist reads 2,081 configuration bits, and each of them
+drives the D pin of one register and nothing else. Six input bits reach
+more than one register: the three read readys (100 or 101 registers each,
+the skid buffers' data enables), the two write readys (649 each) and the
+tap's valid (3).
+
 Each lane of the core keeps its own copy of the bilateral enables, domain
 coefficients and range shifts. A chroma domain coefficient weights up to
 eight taps in each of eight filters (two channels in four lanes), 64
