@@ -1386,9 +1386,10 @@ registered as well, and requests leave through a skid buffer, so a ready
 from the read DMA only reaches the buffer's control. The TNR and alpha
 segments leave through skid buffers too, and the TNR client's fence
 completions are registered. The tap already entered through the intake's
-skid buffer. Each stage adds a clock of latency and none costs rate (the
-unit testbench still gives 3.59 and 3.75 pixels per clock, and
-``tnr_perf`` 2.063 against 2.037 before).
+skid buffer. Each stage adds a clock of latency, and the rates hardly
+move: the unit testbench still gives 3.59 and 3.75 pixels per clock,
+``tnr_perf`` 2.063 (2.037 before) and ``tnr_perf_nv12`` 2.830 (2.847
+before).
 
 We do this for layout. In the unit's own layout every input has an early
 delay of 20 ps, while the clock reaches the TNR registers about 490 ps
@@ -1407,7 +1408,10 @@ SYNTH_STAGES=1`` at 3a8d5ab), the unit meets the clock by the estimate with
 drives the D pin of one register and nothing else. Six input bits reach
 more than one register: the three read readys (100 or 101 registers each,
 the skid buffers' data enables), the two write readys (649 each) and the
-tap's valid (3).
+tap's valid (3). Note that the small build has no TNR, so its TNR enable is
+a constant 0 there. Synthesis then removes the tile opening and, behind
+it, the tap's data and the fence count, so those inputs and ``job_active``
+have no load in this netlist, while the window, walk and core remain.
 
 Each lane of the core keeps its own copy of the bilateral enables, domain
 coefficients and range shifts. A chroma domain coefficient weights up to
