@@ -8,8 +8,8 @@ reported by ``make test`` and ``make regress`` but do not fail them.
 Failing tests
 -------------
 
-``tnr_perf_nv12`` fails: it gives 2.847 pixels per clock against 3.5,
-although at its 6.337 bytes read per pixel the read bus would allow 3.787.
+``tnr_perf_nv12`` fails: it gives 2.830 pixels per clock against 3.5
+(2.847 before the TNR unit registered its inputs at its edge), although at its 6.337 bytes read per pixel the read bus would allow 3.787.
 Its TNR frame, alpha and apron match the model.
 
 The rate rows of the strip-buffer path fail. Every separable polyphase
@@ -59,8 +59,8 @@ one layer, 10 taps, 2:1 / 4:1 / 2:1 in x         >= 85 % of   0.892 / 0.269 / 2.
                                                  the bound    69.6 % of the same bounds
 tag-stage stall share of those downscales        reported     5 taps: 0.0 / 0.0 / 0.0 %; 10 taps: 2.2 /        ``make test`` (perf_strip_down)
                                                               0.0 / 10.4 %
-TNR at 1:1, keeping up with the drain            4 px/clk     3.59 in its unit testbench, 2.037 at the top     ``make test`` (tb_afl_tnr, tnr_perf)
-TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.75 in its unit testbench, 2.847 at the top     ``make test`` (tb_afl_tnr, tnr_perf_nv12)
+TNR at 1:1, keeping up with the drain            4 px/clk     3.59 in its unit testbench, 2.063 at the top     ``make regress`` (tb_afl_tnr, tnr_perf)
+TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.75 in its unit testbench, 2.830 at the top     ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
 lines of the shipped RTL, each build             >= 90 %      large 97.1 %, small 97.3 %, see below            ``make coverage``
 branches of the shipped RTL, each build          >= 90 %      large 94.7 %, small 94.9 %, see below            ``make coverage``
 cover point bins hit or listed                   every bin    249 of 249 hit (see below)                       ``make coverage``
@@ -94,10 +94,6 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
   one above the float matrix's latency, which this round raised from 8 to 9
   clocks. No elaboration check ties the two together; a mismatch shows as a
   time-out of the output colour unit test.
-* The input colour unit test does not exercise the tone map's chroma
-  saturation for negative chroma. A fault there that sent every negative
-  chroma to the lower limit passed it, and only a bit-for-bit comparison
-  with the previous RTL found it.
 * Synthesis: the resampler misses by 4 ps (``make synth-large-resampler``
   at ae49664, run again alone after the machine ran out of memory during
   the set), from a row's dot total in the footprint block into the high
@@ -204,8 +200,8 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
   passes, so the shares above were read from the ``STALL`` lines of the
   failing runs' logs. On the footprint path the tag stage waits only for
   latency FIFO room, never for a free way.
-* TNR at the top level is bound by the read bus: ``tnr_perf`` gives 2.037
-  pixels per clock and reads 11.246 bytes a pixel (source 4, previous frame
+* TNR at the top level is bound by the read bus: ``tnr_perf`` gives 2.063
+  pixels per clock (2.037 before the unit registered its inputs) and reads 11.246 bytes a pixel (source 4, previous frame
   4.4, previous alpha 2.1, apron 0.9), and at 24 bytes a clock (a quarter of
   the R beats withheld) the read bus allows 2.134, which the test prints
   beside its rate. The R channel is busy on 97 % of the clocks. Source fills
@@ -215,7 +211,7 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
   200-cycle reads, a quarter of R beats withheld) reaches 2.84 pixels per
   clock at the top, after two attempts (2.81 with four apron tags, 2.84
   with eight) in a copy of ``tnr_perf`` run by hand, and ``tnr_perf_nv12``
-  gives 2.847 at ae49664. A pixel reads
+  gives 2.847 at ae49664 and 2.830 with the registered TNR inputs. A pixel reads
   6.34 bytes (830,560 bytes in 6,736 bursts), so the bus alone would allow
   about 3.8. The bursts average 123 bytes, because the previous frame's
   luma, chroma and alpha rows of a tile are 64, 96 and 128 bytes, and with
@@ -246,9 +242,17 @@ The runs are listed in the layout section of the design notes.
   complete run (the second attempt) gives WC setup -95.1 ps, WC hold
   -161.8 ps, BC setup 651.2 ps and BC hold -127.5 ps. Nearly every failing
   hold end starts at a configuration input, whose early delay of 20 ps is
-  set against a clock tree of about 490 ps at WC. Constraints that give the
-  inputs the clock latency of the flops driving them in the chip, or
-  registers where the configuration enters the unit, were not tried.
+  set against a clock tree of about 490 ps at WC. The unit now registers
+  every input where it enters (design notes, "TNR", "Registers at the
+  edge"): each of the 2,081 configuration bits with a load drives one flop
+  and nothing else (``make synth-small-tnr``, +6 ps, 622,411 cells). It has
+  not been laid out again.
+* The small TNR layout times a partly empty unit. The small build has no
+  TNR, so in ``make synth-small-tnr`` the unit's enable is a constant 0 and
+  synthesis removes the tile opening and the tap's data path (the tap data,
+  ``job_active`` and the fence input have no load). A layout that stands for
+  the TNR of the chip must take the large build's unit (828,887 cells),
+  which has not been tried.
 * Not laid out: unpack (551,595 cells at the small build's sizes, which are
   no smaller than the large build's), input colour (1,125,681 at the small
   build's sizes, floorplan only), the resampler (1,097,357) and the small
@@ -565,9 +569,12 @@ Weaknesses found by reasoning or review
   one reading of each: whether the FP32 overflow rule applies to the exact or
   the rounded sum, direct mode with an input of 1.0 or more, and whether lanes
   filled with the override colour count for the colour-stage warnings.
-* The input colour unit testbench bypasses every stage and starts no job, so
-  the curve store and its prefetch are exercised only by the top-level colour
-  tests (mutant M40 is caught by ``color_random``). The wider LMS to RGB
+* The input colour unit testbench loads tone curves and starts one job per
+  round of its tone-map phase, but never loads an EOTF curve, so the EOTF
+  half of the curve store and its prefetch are exercised only by the
+  top-level colour tests (mutant M40 is caught by ``color_curve_change``).
+  Its YUV-to-RGB matrix's 20-bit saturation with negative chroma is not
+  driven either. The wider LMS to RGB
   accumulator matters only for rounding ties and results of 2^33 or more, so
   only ``tb_afl_mat34`` notices its removal.
 * ``out_write_weights`` judges the grants after a long AW stall on the
@@ -596,14 +603,11 @@ Weaknesses found by reasoning or review
   Both ran at once on one machine, each on cores of its own, so the figures
   hold only for a machine as fast as this one. README's CI time section has
   the figures per target.
-* The cover point bin ``cg_moment.moment_x_traffic.reset_x_reads_and_writes``
-  (a reset while reads and writes are both outstanding) was missed in one
-  ``make coverage`` run, the first with the strip path in the block,
-  where ``bus_moments`` and ``reset_traffic`` hit it before. The cause is not
-  yet looked into. It is listed with this reason in
-  ``dv/coverage/exclusions.txt``. The ``make coverage`` runs since, the last
-  one in the CI run of this landing, hit it, so the listing matches nothing
-  now; it stays until the cause of the miss is known.
+* ``reset_traffic`` (large build) hits the cover point bin
+  ``cg_moment.moment_x_traffic.reset_x_reads_and_writes``, a reset while
+  reads and writes are both outstanding, in every ``make coverage`` run since
+  one run missed it. Its listing in ``dv/coverage/exclusions.txt`` is
+  removed. Why that one run missed it was not found.
 * In that run these units stayed under 90 % of their branches: geometry
   (88.7 %) in the large build, and geometry (83.8 %), resampler (89.4 %) and
   unpack (85.2 %) in the small build, all reworked for the strip path. We
@@ -670,9 +674,6 @@ Weaknesses found by reasoning or review
   resampler also misses the FP16 edge enhancement limits (lines 397, 398 and
   420 of ``afl_rsmp_block``), which ``scale_fp16`` reaches in the small
   build.
-* In the large build's runs above, ``reset_traffic`` hit
-  ``cg_moment.moment_x_traffic.reset_x_reads_and_writes`` again, so its
-  listing in ``dv/coverage/exclusions.txt`` matched nothing there.
 * On the loaded machine the simulator restarted the longest rate rows from
   the beginning after an internal fault (``tools/README.rst``), which more
   than doubled their processor time. ``perf_strip_4layer`` with 10 taps then
