@@ -572,7 +572,7 @@ Weaknesses found by reasoning or review
 * The input colour unit testbench loads tone curves and starts one job per
   round of its tone-map phase, but never loads an EOTF curve, so the EOTF
   half of the curve store and its prefetch are exercised only by the
-  top-level colour tests (mutant M40 is caught by ``color_curve_change``).
+  top-level colour tests (mutant M40 is caught by ``color_table_abort``).
   Its YUV-to-RGB matrix's 20-bit saturation with negative chroma is not
   driven either. The wider LMS to RGB
   accumulator matters only for rounding ties and results of 2^33 or more, so
