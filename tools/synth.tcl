@@ -65,11 +65,24 @@ foreach name [lsort -unique [string trim $defines]] {
 }
 read_rtl -top $top -ignore_assertions {*}$define_words {*}$files
 
-# Modules built once and placed in every instance, so that a unit with many
-# copies of one flop array does not rebuild each copy
-set kept [setting SYN_KEEP " "]
-if {[string trim $kept] ne ""} {
-  set_keep_hierarchy -ports {*}$kept
+# Kept modules
+#
+# SYN_KEEP modules are built once and placed in every instance, so that a unit
+# with many copies of one flop array does not rebuild each copy. SYN_KEEP_IN_PLACE
+# modules keep their ports but each place is built with the timing around it,
+# which may write variants (m$1). The in-place form holds for every kept module
+# of the run, so beside SYN_KEEP those are built once as well. A name that no
+# instance uses stops the run while a pattern that fits none only warns, so the
+# in-place names go as NAME* patterns.
+set kept [string trim [setting SYN_KEEP " "]]
+set kept_in_place {}
+foreach name [setting SYN_KEEP_IN_PLACE " "] {
+  lappend kept_in_place "$name*"
+}
+if {$kept ne ""} {
+  set_keep_hierarchy -ports {*}$kept {*}$kept_in_place
+} elseif {$kept_in_place ne ""} {
+  set_keep_hierarchy -in_place {*}$kept_in_place
 }
 
 set_dont_use [setting SYN_DONT_USE]

@@ -31,7 +31,8 @@ tools-check:
 	@echo "tools: all present"
 
 # synth_run(top, folder, sources): synthesis of one top with SYNTH_LIBS
-# (cells first, macros last), SYNTH_DONT_USE, SYNTH_SDC and SYNTH_KEEP; the folder gets
+# (cells first, macros last), SYNTH_DONT_USE, SYNTH_SDC, SYNTH_KEEP and
+# SYNTH_KEEP_IN_PLACE; the folder gets
 # the netlist, the log and summary.txt for the report, and with SYNTH_STAGES=1 the
 # inner stages for the equivalence checker in stages/
 SYNTH_CMD ?= gatesyn tools/synth.tcl
@@ -40,7 +41,8 @@ SYNTH_STAGES ?=
 define synth_run
 	@mkdir -p $(2)
 	@TMPDIR=/tmp SYN_TOP='$(1)' SYN_OUT='$(2)' SYN_SOURCES='$(3)' SYN_LIBS='$(SYNTH_LIBS)' \
-	  SYN_DONT_USE='$(SYNTH_DONT_USE)' SYN_SDC='$(SYNTH_SDC)' SYN_KEEP='$(SYNTH_KEEP)' SYN_THREADS='$(SYNTH_THREADS)' \
+	  SYN_DONT_USE='$(SYNTH_DONT_USE)' SYN_SDC='$(SYNTH_SDC)' SYN_KEEP='$(SYNTH_KEEP)' \
+	  SYN_KEEP_IN_PLACE='$(SYNTH_KEEP_IN_PLACE)' SYN_THREADS='$(SYNTH_THREADS)' \
 	  SYN_STAGES='$(if $(SYNTH_STAGES),$(2)/stages)' \
 	  $(SYNTH_CMD) > $(2)/synth.log 2>&1 || { tail -n 20 $(2)/synth.log; exit 1; }
 	@$(PYTHON) tools/synth_estimate.py $(2)
@@ -76,13 +78,17 @@ endef
 
 # equiv_run(top, synthesis folder, sources, run folder): the netlist of a synthesis run
 # (or EQUIV_NETLIST, such as a routed one) proved equal to its RTL, with the run's
-# stages as hints where it has them; anything but a proof fails
+# stages as hints where it has them; anything but a proof fails. Each kept module of
+# EQUIV_BOXES is proved alone first, within EQUIV_BOX_BUDGET_S, and is a black box in
+# the unit's proof
 EQUIV_CMD ?= $(PYTHON) tools/equiv.py
 EQUIV_BUDGET_S ?= 1800
 EQUIV_THREADS ?= 2
 EQUIV_NETLIST ?=
 EQUIV_IGNORED_CELLS ?=
 EQUIV_GOLDEN_X ?= auto
+EQUIV_BOXES ?= $(SYNTH_KEEP_IN_PLACE)
+EQUIV_BOX_BUDGET_S ?= 300
 # The surface cache's proof peaked at 10.3 GB and the geometry's passed 9 GB on a
 # shared machine that then ran out of memory, so a run stops at this many GB
 EQUIV_MEMORY_GB ?= 6
@@ -93,7 +99,7 @@ EQUIV_RESET_CYCLES ?= 2
 define equiv_run
 	@$(EQUIV_CMD) --top '$(1)' --netlist '$(or $(EQUIV_NETLIST),$(2)/netlist.v)' --stages $(2)/stages \
 	  --out $(4) --budget $(EQUIV_BUDGET_S) --threads $(EQUIV_THREADS) --golden-x $(EQUIV_GOLDEN_X) \
-	  --memory-gb $(EQUIV_MEMORY_GB) \
+	  --memory-gb $(EQUIV_MEMORY_GB) $(addprefix --box ,$(EQUIV_BOXES)) --box-budget $(EQUIV_BOX_BUDGET_S) \
 	  $(if $(EQUIV_RESET),$(addprefix --reset ,$(EQUIV_RESET)) --reset-cycles $(EQUIV_RESET_CYCLES)) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --ignore-cell ,$(EQUIV_IGNORED_CELLS)) $(3)
 endef
