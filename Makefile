@@ -109,6 +109,9 @@ SYNTH_SDC = syn/afl_vpp.sdc
 # Built once and placed in every copy: the input colour LUT banks hold 112
 # copies of one flop array, 56 in the small build
 SYNTH_KEEP = $(if $(filter in_color top,$*),afl_ram_nr1w)
+# Every partial product keeps its own module, so that the equivalence check can
+# prove each multiplier alone and take it as a black box in the unit's proof
+SYNTH_KEEP_IN_PLACE = afl_mul
 SYNTH_UNITS ?= frontend sched geom planes cache rd_dma unpack resampler in_color blender tnr out_color wr_dma
 SYNTH_RUNS ?= $(addprefix large-,$(SYNTH_UNITS)) small-top
 
