@@ -513,7 +513,9 @@ subsampling use the same five-tap frame with zero weights, which keeps one
 datapath. ``afl_cups`` gathers the span from the windows and runs three
 ``afl_cups_row`` engines, each of which filters one footprint row: vertically
 over the nine columns, then horizontally for the eight columns, in six stages
-with one multiply or one sum each. A footprint takes one clock per three rows
+with one multiply or one sum each. Every product of an engine is an
+``afl_mul`` instance, 90 of 16 x 10 bits (unsigned sample, signed weight)
+and 80 of 20 x 10 bits (both signed). A footprint takes one clock per three rows
 inside its clamp box (one for a 1:1 or 1-tap quad, two for a warp quad).
 A strip segment is a luma request like any other. Its clamp box holds the
 band's rows and the segment's columns cut to the source box, so the planes
@@ -2199,6 +2201,21 @@ synthesis run needs ``SYNTH_STAGES=1``, which keeps its inner stages as
 hints for the proof. Anything but a proof fails the target, including a
 run that ends without an answer. A netlist of the read DMA with one AND
 cell turned into an OR failed with the difference at ``araddr[15]``.
+
+The checker gives no answer on the top bits of wide products (the output
+colour unit's 36-bit matrix products), so every partial product of a
+multiply is an ``afl_mul`` instance, and synthesis keeps each one as a
+module of its own with the ports of the RTL. Each place is built with the
+timing around it, so one parameter set can come out as several modules.
+The run first proves every kept multiplier module alone against ``afl_mul``
+with the parameters of its places. It then proves the unit with the
+multipliers as black boxes, whose input and output pins are compared like
+those of the macros. Synthesis and the reference name the modules
+differently, and the run pairs them through the instance names. A place of
+the RTL without its kept module in the netlist fails the run, and so does
+a multiplier whose proof ends without an answer, at the limit of 300 s
+(``EQUIV_BOX_BUDGET_S``). The unit is only run once every multiplier is
+proved.
 
 The router drops unit ports that reach no cell (most of the configuration
 bank in every unit), so for a routed netlist the run puts the dropped inputs
