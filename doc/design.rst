@@ -2313,3 +2313,28 @@ one clock in, with 4.9 of its 6 GB used. A reset would not settle product
 bits, so none was tried. The synthesized netlist of the same unit gave no
 answer at 1,800 s either, with 1,773 points open on the same registers, so
 the checker, not the router, is what stops at these products.
+
+The unpack and CUPS unit is the first with kept multipliers. Its chroma row
+engines hold 510 ``afl_mul`` places, 270 of 16 x 10 bits and 240 of
+20 x 10 bits. ``make synth-small-unpack SYNTH_STAGES=1`` at a53248a built
+each place as a module of its own and took 3 min 47 s of wall clock and
+3.3 GB. It met the clock by the estimate with 10 ps to spare (netlist
+figure -225 ps), on the vertical weight register into a first-stage product
+as before, with 571,963 cells against 551,595 built flat at ad0176f.
+``make equiv-small-unpack EQUIV_BUDGET_S=2400 EQUIV_MEMORY_GB=8``
+then proved all 510 modules alone, each in 1 to 4 s and 0.1 GB (about six
+minutes with two jobs at a time), and the unit with the 510 modules as
+black boxes:
+
+=============== ======= ===================== ======= ========= =========== ========== ===========
+unit            cells   flops, RTL to netlist outputs box pins  result      wall clock peak memory
+=============== ======= ===================== ======= ========= =========== ========== ===========
+unpack and CUPS 571,963 75,157 to 68,411      3,403   14,220    proved      845 s      4.7 GB
+=============== ======= ===================== ======= ========= =========== ========== ===========
+
+The whole target took 20 min 25 s. The RTL holds an x constant here too, so
+an x of the RTL may take any value in the netlist. The stages were not used
+as hints, because they hold the multipliers flat and the checker finds no
+partner for the boxes in them. The same flow on the tile scheduler, which
+holds no multiplier, gave the netlist of the table above (13,190 cells, 0 ps
+to spare) and proved it in 9 s.
