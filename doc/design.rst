@@ -2316,25 +2316,40 @@ the checker, not the router, is what stops at these products.
 
 The unpack and CUPS unit is the first with kept multipliers. Its chroma row
 engines hold 510 ``afl_mul`` places, 270 of 16 x 10 bits and 240 of
-20 x 10 bits. ``make synth-small-unpack SYNTH_STAGES=1`` at a53248a built
-each place as a module of its own and took 3 min 47 s of wall clock and
-3.3 GB. It met the clock by the estimate with 10 ps to spare (netlist
-figure -225 ps), on the vertical weight register into a first-stage product
-as before, with 571,963 cells against 551,595 built flat at ad0176f.
-``make equiv-small-unpack EQUIV_BUDGET_S=2400 EQUIV_MEMORY_GB=8``
-then proved all 510 modules alone, each in 1 to 4 s and 0.1 GB (about six
-minutes with two jobs at a time), and the unit with the 510 modules as
-black boxes:
+20 x 10 bits, and ``make synth-small-unpack SYNTH_STAGES=1`` at a53248a
+built each place as a module of its own. Keeping the multipliers cost no
+time and little area against the same RTL built flat
+(``SYNTH_KEEP_IN_PLACE=`` on the command line). The two runs followed each
+other on the shared machine, at different loads:
 
-=============== ======= ===================== ======= ========= =========== ========== ===========
-unit            cells   flops, RTL to netlist outputs box pins  result      wall clock peak memory
-=============== ======= ===================== ======= ========= =========== ========== ===========
-unpack and CUPS 571,963 75,157 to 68,411      3,403   14,220    proved      845 s      4.7 GB
-=============== ======= ===================== ======= ========= =========== ========== ===========
+============ ========== ============ ========== ======= ========== ===========
+multipliers  slack (ps) netlist (ps) area (um2) cells   wall clock peak memory
+============ ========== ============ ========== ======= ========== ===========
+kept         10         -225         78,082     571,963 3 min 47 s 3.3 GB
+flat         10         -246         77,533     559,184 2 min 24 s 2.1 GB
+============ ========== ============ ========== ======= ========== ===========
+
+In both, the latest path runs from the vertical weight register into a
+first-stage product, as in the large build.
+
+``make equiv-small-unpack EQUIV_BUDGET_S=2400 EQUIV_MEMORY_GB=8`` first
+proved all 510 modules alone, each in 1 to 4 s and 0.1 GB, in about six
+minutes with two jobs at a time. It then proved the unit with the 510
+modules as black boxes:
+
+=============== ======= ===================== ======= ========= ====== ========== ===========
+unit            cells   flops, RTL to netlist outputs box pins  result wall clock peak memory
+=============== ======= ===================== ======= ========= ====== ========== ===========
+unpack and CUPS 571,963 75,157 to 68,411      3,403   14,220    proved 845 s      4.7 GB
+=============== ======= ===================== ======= ========= ====== ========== ===========
 
 The whole target took 20 min 25 s. The RTL holds an x constant here too, so
 an x of the RTL may take any value in the netlist. The stages were not used
 as hints, because they hold the multipliers flat and the checker finds no
-partner for the boxes in them. The same flow on the tile scheduler, which
-holds no multiplier, gave the netlist of the table above (13,190 cells, 0 ps
-to spare) and proved it in 9 s.
+partner for the boxes in them. A copy of the netlist with two product bits
+of one vertical multiplier swapped where the unit reads them
+(``EQUIV_NETLIST`` and ``EQUIV_NAME=swapped``) failed in 378 s with every
+module proved. The checker named the difference at the tap input of a
+horizontal multiplier of the same row, nine clocks in. The same flow on the
+tile scheduler, which holds no multiplier, gave the netlist of the table
+above (13,190 cells, 0 ps to spare) and proved it in 9 s.
