@@ -513,7 +513,9 @@ subsampling use the same five-tap frame with zero weights, which keeps one
 datapath. ``afl_cups`` gathers the span from the windows and runs three
 ``afl_cups_row`` engines, each of which filters one footprint row: vertically
 over the nine columns, then horizontally for the eight columns, in six stages
-with one multiply or one sum each. A footprint takes one clock per three rows
+with one multiply or one sum each. Every product of an engine is an
+``afl_mul`` instance, 90 of 16 x 10 bits (unsigned sample, signed weight)
+and 80 of 20 x 10 bits (both signed). A footprint takes one clock per three rows
 inside its clamp box (one for a 1:1 or 1-tap quad, two for a warp quad).
 A strip segment is a luma request like any other. Its clamp box holds the
 band's rows and the segment's columns cut to the source box, so the planes
@@ -2257,6 +2259,21 @@ hints for the proof. Anything but a proof fails the target, including a
 run that ends without an answer. A netlist of the read DMA with one AND
 cell turned into an OR failed with the difference at ``araddr[15]``.
 
+The checker gives no answer on the top bits of wide products (the output
+colour unit's 36-bit matrix products), so every partial product of a
+multiply is an ``afl_mul`` instance, and synthesis keeps each one as a
+module of its own with the ports of the RTL. Each place is built with the
+timing around it, so one parameter set can come out as several modules.
+The run first proves every kept multiplier module alone against ``afl_mul``
+with the parameters of its places. It then proves the unit with the
+multipliers as black boxes, whose input and output pins are compared like
+those of the macros. Synthesis and the reference name the modules
+differently, and the run pairs them through the instance names. A place of
+the RTL without its kept module in the netlist fails the run, and so does
+a multiplier whose proof ends without an answer, at the limit of 300 s
+(``EQUIV_BOX_BUDGET_S``). The unit is only run once every multiplier is
+proved.
+
 The router drops unit ports that reach no cell (most of the configuration
 bank in every unit), so for a routed netlist the run puts the dropped inputs
 back, unconnected, on its copy of the netlist. The proof then also shows
@@ -2353,3 +2370,43 @@ one clock in, with 4.9 of its 6 GB used. A reset would not settle product
 bits, so none was tried. The synthesized netlist of the same unit gave no
 answer at 1,800 s either, with 1,773 points open on the same registers, so
 the checker, not the router, is what stops at these products.
+
+The unpack and CUPS unit is the first with kept multipliers. Its chroma row
+engines hold 510 ``afl_mul`` places, 270 of 16 x 10 bits and 240 of
+20 x 10 bits, and ``make synth-small-unpack SYNTH_STAGES=1`` at a53248a
+built each place as a module of its own. Keeping the multipliers cost no
+time and little area against the same RTL built flat
+(``SYNTH_KEEP_IN_PLACE=`` on the command line). The two runs followed each
+other on the shared machine, at different loads:
+
+============ ========== ============ ========== ======= ========== ===========
+multipliers  slack (ps) netlist (ps) area (um2) cells   wall clock peak memory
+============ ========== ============ ========== ======= ========== ===========
+kept         10         -225         78,082     571,963 3 min 47 s 3.3 GB
+flat         10         -246         77,533     559,184 2 min 24 s 2.1 GB
+============ ========== ============ ========== ======= ========== ===========
+
+In both, the latest path runs from the vertical weight register into a
+first-stage product, as in the large build.
+
+``make equiv-small-unpack EQUIV_BUDGET_S=2400 EQUIV_MEMORY_GB=8`` first
+proved all 510 modules alone, each in 1 to 4 s and 0.1 GB, in about six
+minutes with two jobs at a time. It then proved the unit with the 510
+modules as black boxes:
+
+=============== ======= ===================== ======= ========= ====== ========== ===========
+unit            cells   flops, RTL to netlist outputs box pins  result wall clock peak memory
+=============== ======= ===================== ======= ========= ====== ========== ===========
+unpack and CUPS 571,963 75,157 to 68,411      3,403   14,220    proved 845 s      4.7 GB
+=============== ======= ===================== ======= ========= ====== ========== ===========
+
+The whole target took 20 min 25 s. The RTL holds an x constant here too, so
+an x of the RTL may take any value in the netlist. The stages were not used
+as hints, because they hold the multipliers flat and the checker finds no
+partner for the boxes in them. A copy of the netlist with two product bits
+of one vertical multiplier swapped where the unit reads them
+(``EQUIV_NETLIST`` and ``EQUIV_NAME=swapped``) failed in 378 s with every
+module proved. The checker named the difference at the tap input of a
+horizontal multiplier of the same row, nine clocks in. The same flow on the
+tile scheduler, which holds no multiplier, gave the netlist of the table
+above (13,190 cells, 0 ps to spare) and proved it in 9 s.
