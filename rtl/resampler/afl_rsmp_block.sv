@@ -325,196 +325,255 @@ module afl_rsmp_block
       .out_data(first_row_17)
   );
 
-  // Convolution: stages 7 to 9 add the rows
-  logic signed [CONV_SUM_W-1:0] pair_low_7;
-  logic signed [CONV_SUM_W-1:0] pair_high_7;
-  logic signed [CONV_SUM_W-1:0] last_7;
-  logic signed [CONV_SUM_W-1:0] four_8;
-  logic signed [CONV_SUM_W-1:0] last_8;
-  logic signed [CONV_SUM_W-1:0] block_sum_9;
+  // Convolution: stage 7 reduces the row sums to two words, stages 8 and 9
+  // add them in halves
+  localparam int unsigned ConvLowW = CONV_SUM_W / 2;
+  localparam int unsigned ConvHighW = CONV_SUM_W - ConvLowW;
+
+  typedef logic signed [CONV_SUM_W-1:0] conv_sum_t;
+
+  function automatic conv_sum_t save_sum(input conv_sum_t first, input conv_sum_t second,
+                                         input conv_sum_t third);
+    return first ^ second ^ third;
+  endfunction
+
+  function automatic conv_sum_t save_carry(input conv_sum_t first, input conv_sum_t second,
+                                           input conv_sum_t third);
+    return ((first & second) | (first & third) | (second & third)) << 1;
+  endfunction
+
+  conv_sum_t save_7;
+  conv_sum_t carry_7;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      pair_low_7 <= CONV_SUM_W'(row_sum_6[0]) + CONV_SUM_W'(row_sum_6[1]);
-      pair_high_7 <= CONV_SUM_W'(row_sum_6[2]) + CONV_SUM_W'(row_sum_6[3]);
-      last_7 <= CONV_SUM_W'(row_sum_6[4]);
-      four_8 <= pair_low_7 + pair_high_7;
-      last_8 <= last_7;
-      block_sum_9 <= four_8 + last_8;
+      conv_sum_t [BLOCK-1:0] row_wide;
+      conv_sum_t first_save;
+      conv_sum_t first_carry;
+      conv_sum_t second_save;
+      conv_sum_t second_carry;
+      for (int row = 0; row < BLOCK; row++) begin
+        row_wide[row] = CONV_SUM_W'(row_sum_6[row]);
+      end
+      first_save   = save_sum(row_wide[0], row_wide[1], row_wide[2]);
+      first_carry  = save_carry(row_wide[0], row_wide[1], row_wide[2]);
+      second_save  = save_sum(first_save, first_carry, row_wide[3]);
+      second_carry = save_carry(first_save, first_carry, row_wide[3]);
+      save_7  <= save_sum(second_save, second_carry, row_wide[4]);
+      carry_7 <= save_carry(second_save, second_carry, row_wide[4]);
     end
   end
 
-  // Stage 10: adjust factor
-  logic signed [GAIN_W-1:0] gain_10;
-  control_t control_10;
-  tap_class_t block_class_10;
-  code_t center_aligned_10;
-  afl_comp_t center_10;
+  logic [ConvLowW:0] low_8;
+  logic [ConvHighW-1:0] save_high_8;
+  logic [ConvHighW-1:0] carry_high_8;
+  conv_sum_t block_sum_9;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      gain_10 <= GAIN_W'(block_sum_9) * GAIN_W'($signed({1'b0, control_9.adjust}));
+      low_8 <= (ConvLowW + 1)'(save_7[ConvLowW-1:0]) + (ConvLowW + 1)'(carry_7[ConvLowW-1:0]);
+      save_high_8 <= save_7[CONV_SUM_W-1:ConvLowW];
+      carry_high_8 <= carry_7[CONV_SUM_W-1:ConvLowW];
+      block_sum_9 <= {
+        save_high_8 + carry_high_8 + ConvHighW'(low_8[ConvLowW]), low_8[ConvLowW-1:0]
+      };
     end
   end
 
-  afl_delay #(
-      .WIDTH($bits(control_t) + $bits(tap_class_t) + $bits(code_t) + SRC_COMP_W),
-      .DEPTH(4)
-  ) u_side_10 (
-      .clk     (clk),
-      .enable  (enable),
-      .in_data ({control_6, block_class_6, center_aligned_6, center_6}),
-      .out_data({control_10, block_class_10, center_aligned_10, center_10})
+  // Stage 10: adjust factor as two registered partial products, 11: their sum
+  localparam int unsigned PartLowW = ConvLowW + ADJUST_W;
+  localparam int unsigned PartHighW = ConvHighW + ADJUST_W;
+
+  logic [PartLowW-1:0] part_low;
+  logic [PartHighW-1:0] part_high;
+  logic [PartLowW-1:0] part_low_10;
+  logic signed [PartHighW-1:0] part_high_10;
+  logic signed [GAIN_W-1:0] gain_11;
+
+  afl_mul #(
+      .A_WIDTH (ConvLowW),
+      .B_WIDTH (ADJUST_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_gain_low (
+      .a      (block_sum_9[ConvLowW-1:0]),
+      .b      (control_9.adjust),
+      .product(part_low)
   );
 
-  // Stage 11: FP16 coring and limit in the finer units
-  logic signed [ThreshCompareW-1:0] gain_wide_10;
-  logic [ThreshCompareW-1:0] gain_magnitude_10;
-  logic [ThreshCompareW-1:0] low_10;
-  logic [ThreshCompareW-1:0] high_10;
-  logic [6:0] thresh_shift_10;
-  // The limited gain never needs the top bits of the compare width
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ThreshCompareW-1:0] delta_11;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [GAIN_W-1:0] gain_11;
+  afl_mul #(
+      .A_WIDTH (ConvHighW),
+      .B_WIDTH (ADJUST_W),
+      .A_SIGNED(1'b1),
+      .B_SIGNED(1'b0)
+  ) u_gain_high (
+      .a      (block_sum_9[CONV_SUM_W-1:ConvLowW]),
+      .b      (control_9.adjust),
+      .product(part_high)
+  );
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      part_low_10 <= part_low;
+      part_high_10 <= part_high;
+      gain_11 <= (GAIN_W'(part_high_10) <<< ConvLowW) + GAIN_W'({1'b0, part_low_10});
+    end
+  end
+
   control_t control_11;
   tap_class_t block_class_11;
   code_t center_aligned_11;
   afl_comp_t center_11;
 
-  assign gain_wide_10 = ThreshCompareW'(gain_10) <<< FINE_BITS;
-  assign gain_magnitude_10 = gain_10 < 0 ? ThreshCompareW'(-gain_wide_10) : ThreshCompareW'(gain_wide_10);
-  assign thresh_shift_10 = 7'(FINE_THRESH_BIAS) + 7'(control_10.log2_sum)
-      - 7'(block_class_10.exponent);
-  assign low_10 = ThreshCompareW'(control_10.thresh_low) << thresh_shift_10;
-  assign high_10 = ThreshCompareW'(control_10.thresh_high) << thresh_shift_10;
+  afl_delay #(
+      .WIDTH($bits(control_t) + $bits(tap_class_t) + $bits(code_t) + SRC_COMP_W),
+      .DEPTH(5)
+  ) u_side_11 (
+      .clk     (clk),
+      .enable  (enable),
+      .in_data ({control_6, block_class_6, center_aligned_6, center_6}),
+      .out_data({control_11, block_class_11, center_aligned_11, center_11})
+  );
 
-  always_ff @(posedge clk) begin
-    if (enable) begin
-      if (gain_magnitude_10 < low_10) begin
-        delta_11 <= '0;
-      end else if (control_10.thresh_high != '0 && gain_magnitude_10 > high_10) begin
-        delta_11 <= gain_10 < 0 ? -$signed(high_10) : $signed(high_10);
-      end else begin
-        delta_11 <= gain_wide_10;
-      end
-      gain_11 <= gain_10;
-      control_11 <= control_10;
-      block_class_11 <= block_class_10;
-      center_aligned_11 <= center_aligned_10;
-      center_11 <= center_10;
-    end
-  end
-
-  // Stage 12: value to round
-  wide_t conv_value_12;
-  logic fine_12;
+  // Stage 12: FP16 coring and limit in the finer units
+  logic signed [ThreshCompareW-1:0] gain_wide_11;
+  logic [ThreshCompareW-1:0] gain_magnitude_11;
+  logic [ThreshCompareW-1:0] low_11;
+  logic [ThreshCompareW-1:0] high_11;
+  logic [6:0] thresh_shift_11;
+  // The limited gain never needs the top bits of the compare width
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ThreshCompareW-1:0] delta_12;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [GAIN_W-1:0] gain_12;
   control_t control_12;
   tap_class_t block_class_12;
+  code_t center_aligned_12;
   afl_comp_t center_12;
+
+  assign gain_wide_11 = ThreshCompareW'(gain_11) <<< FINE_BITS;
+  assign gain_magnitude_11 = gain_11 < 0 ? ThreshCompareW'(-gain_wide_11) : ThreshCompareW'(gain_wide_11);
+  assign thresh_shift_11 = 7'(FINE_THRESH_BIAS) + 7'(control_11.log2_sum)
+      - 7'(block_class_11.exponent);
+  assign low_11 = ThreshCompareW'(control_11.thresh_low) << thresh_shift_11;
+  assign high_11 = ThreshCompareW'(control_11.thresh_high) << thresh_shift_11;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      fine_12 <= control_11.fp16 && control_11.edge_enhance;
-      if (control_11.fp16 && control_11.edge_enhance) begin
-        conv_value_12 <= (wide_t'(center_aligned_11) <<< (5'(FINE_CENTER_SHIFT)
-                                                          + 5'(control_11.log2_sum)))
-            + wide_t'(delta_11);
+      if (gain_magnitude_11 < low_11) begin
+        delta_12 <= '0;
+      end else if (control_11.thresh_high != '0 && gain_magnitude_11 > high_11) begin
+        delta_12 <= gain_11 < 0 ? -$signed(high_11) : $signed(high_11);
       end else begin
-        conv_value_12 <= wide_t'(gain_11);
+        delta_12 <= gain_wide_11;
       end
+      gain_12 <= gain_11;
       control_12 <= control_11;
       block_class_12 <= block_class_11;
+      center_aligned_12 <= center_aligned_11;
       center_12 <= center_11;
     end
   end
 
-  // Stages 13 and 14: rounding
-  afl_comp_t conv_result_14;
-  control_t  control_14;
-  afl_comp_t center_14;
+  // Stage 13: value to round
+  wide_t conv_value_13;
+  logic fine_13;
+  control_t control_13;
+  tap_class_t block_class_13;
+  afl_comp_t center_13;
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      fine_13 <= control_12.fp16 && control_12.edge_enhance;
+      if (control_12.fp16 && control_12.edge_enhance) begin
+        conv_value_13 <= (wide_t'(center_aligned_12) <<< (5'(FINE_CENTER_SHIFT)
+                                                          + 5'(control_12.log2_sum)))
+            + wide_t'(delta_12);
+      end else begin
+        conv_value_13 <= wide_t'(gain_12);
+      end
+      control_13 <= control_12;
+      block_class_13 <= block_class_12;
+      center_13 <= center_12;
+    end
+  end
+
+  // Stages 14 and 15: rounding
+  afl_comp_t conv_result_15;
+  control_t  control_15;
+  afl_comp_t center_15;
 
   afl_rsmp_round u_conv_round (
       .clk(clk),
       .enable(enable),
-      .fp16(control_12.fp16),
-      .value(conv_value_12),
-      .shift(5'(SEP_SHIFT) + 5'(control_12.log2_sum)),
-      .scale(scale_t'(block_class_12.exponent) - scale_t'(SEP_SCALE_BIAS)
-             - scale_t'(control_12.log2_sum) - (fine_12 ? scale_t'(FINE_BITS) : scale_t'(0))),
-      .special(block_class_12.special),
-      .result(conv_result_14)
+      .fp16(control_13.fp16),
+      .value(conv_value_13),
+      .shift(5'(SEP_SHIFT) + 5'(control_13.log2_sum)),
+      .scale(scale_t'(block_class_13.exponent) - scale_t'(SEP_SCALE_BIAS)
+             - scale_t'(control_13.log2_sum) - (fine_13 ? scale_t'(FINE_BITS) : scale_t'(0))),
+      .special(block_class_13.special),
+      .result(conv_result_15)
   );
 
   afl_delay #(
       .WIDTH($bits(control_t) + SRC_COMP_W),
       .DEPTH(2)
-  ) u_side_14 (
+  ) u_side_15 (
       .clk     (clk),
       .enable  (enable),
-      .in_data ({control_12, center_12}),
-      .out_data({control_14, center_14})
+      .in_data ({control_13, center_13}),
+      .out_data({control_15, center_15})
   );
 
-  // Stages 15 and 16: fixed-point coring, limit and sum with the center
-  code_t gain_code_14;
-  logic [SRC_COMP_W-1:0] gain_magnitude_14;
-  logic [SRC_COMP_W-1:0] low_code_14;
-  logic [SRC_COMP_W-1:0] high_code_14;
-  code_t delta_15;
-  afl_comp_t conv_result_15;
-  afl_comp_t center_15;
-  control_t control_15;
+  // Stages 16 and 17: fixed-point coring, limit and sum with the center
+  code_t gain_code_15;
+  logic [SRC_COMP_W-1:0] gain_magnitude_15;
+  logic [SRC_COMP_W-1:0] low_code_15;
+  logic [SRC_COMP_W-1:0] high_code_15;
+  code_t delta_16;
   afl_comp_t conv_result_16;
+  afl_comp_t center_16;
   control_t control_16;
+  afl_comp_t conv_result_17;
+  // The last stage reads only the mode and clamp bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  control_t control_17;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign gain_code_14 = code_t'(conv_result_14);
-  assign gain_magnitude_14 = gain_code_14 < 0 ? SRC_COMP_W'(-gain_code_14) : SRC_COMP_W'(gain_code_14);
-  assign low_code_14 = SRC_COMP_W'(control_14.thresh_low) << 4;
-  assign high_code_14 = SRC_COMP_W'(control_14.thresh_high) << 4;
-
-  always_ff @(posedge clk) begin
-    if (enable) begin
-      if (gain_magnitude_14 < low_code_14) begin
-        delta_15 <= '0;
-      end else if (control_14.thresh_high != '0 && gain_magnitude_14 > high_code_14) begin
-        delta_15 <= gain_code_14 < 0 ? -code_t'(high_code_14) : code_t'(high_code_14);
-      end else begin
-        delta_15 <= gain_code_14;
-      end
-      conv_result_15 <= conv_result_14;
-      center_15 <= center_14;
-      control_15 <= control_14;
-    end
-  end
+  assign gain_code_15 = code_t'(conv_result_15);
+  assign gain_magnitude_15 = gain_code_15 < 0 ? SRC_COMP_W'(-gain_code_15) : SRC_COMP_W'(gain_code_15);
+  assign low_code_15 = SRC_COMP_W'(control_15.thresh_low) << 4;
+  assign high_code_15 = SRC_COMP_W'(control_15.thresh_high) << 4;
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      if (!control_15.fp16 && control_15.edge_enhance) begin
-        conv_result_16 <= afl_comp_t
-            '(code_saturate((SRC_COMP_W + 1)'(code_t'(center_15)) + (SRC_COMP_W + 1)'(delta_15)));
+      if (gain_magnitude_15 < low_code_15) begin
+        delta_16 <= '0;
+      end else if (control_15.thresh_high != '0 && gain_magnitude_15 > high_code_15) begin
+        delta_16 <= gain_code_15 < 0 ? -code_t'(high_code_15) : code_t'(high_code_15);
       end else begin
-        conv_result_16 <= conv_result_15;
+        delta_16 <= gain_code_15;
       end
+      conv_result_16 <= conv_result_15;
+      center_16 <= center_15;
       control_16 <= control_15;
     end
   end
 
-  // Convolution result and bypass tap to stage 17
-  afl_comp_t conv_result_17;
-  afl_comp_t near_17;
-  // The last stage reads only the mode and clamp bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  control_t  control_17;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always_ff @(posedge clk) begin
     if (enable) begin
-      conv_result_17 <= conv_result_16;
+      if (!control_16.fp16 && control_16.edge_enhance) begin
+        conv_result_17 <= afl_comp_t
+            '(code_saturate((SRC_COMP_W + 1)'(code_t'(center_16)) + (SRC_COMP_W + 1)'(delta_16)));
+      end else begin
+        conv_result_17 <= conv_result_16;
+      end
       control_17 <= control_16;
     end
   end
+
+  // Bypass tap to stage 17
+  afl_comp_t near_17;
 
   afl_delay #(
       .WIDTH(SRC_COMP_W),

@@ -60,7 +60,10 @@ module afl_rsmp_dot
 
   // Align
   code_t [TAPS-1:0] aligned_q;
-  coef_t [TAPS-1:0] coef_q;
+  // Dots of one lane's components (and of every lane of a strip quad) get
+  // equal coefficients, and synthesis would join their registers into one
+  // that drives all their products. keep holds one copy per dot.
+  (* keep *)coef_t [TAPS-1:0] coef_q;
 
   always_ff @(posedge clk) begin
     if (enable) begin

@@ -28,6 +28,7 @@ rtl/common/afl_arb_wrr.sv
 rtl/common/afl_onehot_enc.sv
 rtl/common/afl_delay.sv
 rtl/common/afl_delay_ram.sv
+rtl/common/afl_mul.sv
 rtl/common/afl_fifo_chk.sv
 rtl/common/afl_skid_chk.sv
 rtl/common/afl_arb_chk.sv
