@@ -569,7 +569,14 @@ the column, whose result then waits a clock to meet the convolution's.
 For the convolution all rows are aligned to the block's exponent, their
 exact sums are added, scaled by the adjust factor and rounded once, and the
 edge enhancement works on the exact gain for FP16 sources and on the
-rounded code for fixed-point ones. The last stage picks the separable,
+rounded code for fixed-point ones. The five row sums are reduced to two
+36-bit words by carry-save adders in the clock after the dots and added in
+halves of 18 bits over the next two clocks, like the dot's own last add, so
+the row totals drive only three levels of full adders before a register.
+The adjust factor then multiplies the block sum as two 18 x 9 partial
+products (``afl_mul``), registered and summed in the next clock. Both
+changes take the clock that the convolution used to spend waiting for the
+separable result at the end, so the block's latency is unchanged. The last stage picks the separable,
 convolution or bypass result and applies the output clamp. In scale mode
 the geometry engine places a bypass slot's blocks as 1-tap blocks, so the
 bypass takes the block's first tap there.
@@ -594,7 +601,15 @@ add, multiply, exponent compare and shift has a stage of its own.
 
 The cost is the price of filtering every lane from its own block: 480
 multipliers of 20 x 10 bits in the large build (25 for the rows and 5 for
-the column per lane and component) and 240 in the small build. Filters of
+the column per lane and component) and 240 in the small build, plus the
+two 18 x 9 partial products of the adjust factor per block. These are
+the resampler's only multiplies, so none is wider than 20 x 10 bits. The
+components of a lane get the same coefficients, and synthesis would join
+their equal registers into one that drives the products of all four. Each
+``afl_rsmp_dot`` therefore holds its own coefficient register, marked
+``keep``, so a register drives the five (or ten) products of its own dot
+and nothing else. The strip path's horizontal and vertical stages use the
+same dot and get the same copies. Filters of
 ten taps run on the strip path only, so the footprint path has no wide
 pairs, row groups or second half of the column.
 
