@@ -1594,6 +1594,17 @@ meets the clock with 1 ps to spare on a path of the same kind (coefficient
 of component 0 into the products of component 2), and its netlist figure is
 -306 ps.
 
+The footprint block now reduces its row totals in carry-save form before the
+block sum, computes the adjust factor as registered partial products, and
+every dot keeps its own coefficient register (see "Unpack, chroma upsampler
+and resampler"). On that RTL (cd3d28b) ``make synth-large-resampler`` meets
+the clock with 21 ps to spare, at 304,031 um2 (40,728 um2 of it macros) and
+327,616 flops. The latest path now stays inside one dot of the strip path's
+vertical stage, from its own coefficient register into its products, and
+the netlist figure is -312 ps, from the record expander's head register into
+the strip path's coefficient lookup. The flops grew by 7,894, mostly for
+the coefficient copies.
+
 The input colour unit is timed a little differently. Its LUT banks hold 112
 copies of the flop array ``afl_ram_nr1w``, and built flat its run did not
 finish in the time we had, so its run (and the small build's) keeps that
