@@ -1604,6 +1604,12 @@ vertical stage, from its own coefficient register into its products, and
 the netlist figure is -312 ps, from the record expander's head register into
 the strip path's coefficient lookup. The flops grew by 7,894, mostly for
 the coefficient copies.
+The same RTL at the small build's sizes (``make synth-small-resampler``)
+meets the clock with 15 ps to spare, at 170,353 um2 (9,907 um2 of it
+macros) and 219,330 flops, on a path from a horizontal dot's own
+coefficient register into its products. Its netlist figure of -702 ps runs
+from the record expander's slot register into the default coefficient
+lookup of the plans, a high fan-out select that is left to layout repair.
 
 The input colour unit is timed a little differently. Its LUT banks hold 112
 copies of the flop array ``afl_ram_nr1w``, and built flat its run did not
