@@ -1610,6 +1610,10 @@ macros) and 219,330 flops, on a path from a horizontal dot's own
 coefficient register into its products. Its netlist figure of -702 ps runs
 from the record expander's slot register into the default coefficient
 lookup of the plans, a high fan-out select that is left to layout repair.
+The strip path alone (``make synth-large-strip``, same RTL) meets the clock
+with 1 ps to spare, at 141,494 um2 and 181,077 flops, again from a vertical
+dot's own coefficient register into its products. Its netlist figure rose
+from -306 ps to -184 ps, now on the rounding of a vertical result.
 
 The input colour unit is timed a little differently. Its LUT banks hold 112
 copies of the flop array ``afl_ram_nr1w``, and built flat its run did not
