@@ -571,7 +571,14 @@ the column, whose result then waits a clock to meet the convolution's.
 For the convolution all rows are aligned to the block's exponent, their
 exact sums are added, scaled by the adjust factor and rounded once, and the
 edge enhancement works on the exact gain for FP16 sources and on the
-rounded code for fixed-point ones. The last stage picks the separable,
+rounded code for fixed-point ones. The five row sums are reduced to two
+36-bit words by carry-save adders in the clock after the dots and added in
+halves of 18 bits over the next two clocks, like the dot's own last add, so
+the row totals drive only three levels of full adders before a register.
+The adjust factor then multiplies the block sum as two 18 x 9 partial
+products (``afl_mul``), registered and summed in the next clock. Both
+changes take the clock that the convolution used to spend waiting for the
+separable result at the end, so the block's latency is unchanged. The last stage picks the separable,
 convolution or bypass result and applies the output clamp. In scale mode
 the geometry engine places a bypass slot's blocks as 1-tap blocks, so the
 bypass takes the block's first tap there.
@@ -596,7 +603,15 @@ add, multiply, exponent compare and shift has a stage of its own.
 
 The cost is the price of filtering every lane from its own block: 480
 multipliers of 20 x 10 bits in the large build (25 for the rows and 5 for
-the column per lane and component) and 240 in the small build. Filters of
+the column per lane and component) and 240 in the small build, plus the
+two 18 x 9 partial products of the adjust factor per block. These are
+the resampler's only multiplies, so none is wider than 20 x 10 bits. The
+components of a lane get the same coefficients, and synthesis would join
+their equal registers into one that drives the products of all four. Each
+``afl_rsmp_dot`` therefore holds its own coefficient register, marked
+``keep``, so a register drives the five (or ten) products of its own dot
+and nothing else. The strip path's horizontal and vertical stages use the
+same dot and get the same copies. Filters of
 ten taps run on the strip path only, so the footprint path has no wide
 pairs, row groups or second half of the column.
 
@@ -1635,6 +1650,27 @@ components' products from one coefficient register. The strip path alone
 meets the clock with 1 ps to spare on a path of the same kind (coefficient
 of component 0 into the products of component 2), and its netlist figure is
 -306 ps.
+
+The footprint block now reduces its row totals in carry-save form before the
+block sum, computes the adjust factor as registered partial products, and
+every dot keeps its own coefficient register (see "Unpack, chroma upsampler
+and resampler"). On that RTL (cd3d28b) ``make synth-large-resampler`` meets
+the clock with 21 ps to spare, at 304,031 um2 (40,728 um2 of it macros) and
+327,616 flops. The latest path now stays inside one dot of the strip path's
+vertical stage, from its own coefficient register into its products, and
+the netlist figure is -312 ps, from the record expander's head register into
+the strip path's coefficient lookup. The flops grew by 7,894, mostly for
+the coefficient copies.
+The same RTL at the small build's sizes (``make synth-small-resampler``)
+meets the clock with 15 ps to spare, at 170,353 um2 (9,907 um2 of it
+macros) and 219,330 flops, on a path from a horizontal dot's own
+coefficient register into its products. Its netlist figure of -702 ps runs
+from the record expander's slot register into the default coefficient
+lookup of the plans, a high fan-out select that is left to layout repair.
+The strip path alone (``make synth-large-strip``, same RTL) meets the clock
+with 1 ps to spare, at 141,494 um2 and 181,077 flops, again from a vertical
+dot's own coefficient register into its products. Its netlist figure rose
+from -306 ps to -184 ps, now on the rounding of a vertical result.
 
 The input colour unit is timed a little differently. Its LUT banks hold 112
 copies of the flop array ``afl_ram_nr1w``, and built flat its run did not
