@@ -6,7 +6,6 @@ rtl/if/afl_status_if.sv
 rtl/common/fp16/afl_fp16_pkg.sv
 rtl/geom/afl_src_pkg.sv
 rtl/unpack/afl_cups_pkg.sv
-rtl/common/afl_mul.sv
 rtl/cache/afl_cache_pkg.sv
 rtl/geom/afl_geom_planes.sv
 rtl/geom/afl_geom_planes_chk.sv
