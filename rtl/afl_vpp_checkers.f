@@ -16,6 +16,7 @@ rtl/unpack/afl_unpack_cups_chk.sv
 rtl/resampler/afl_resampler_chk.sv
 rtl/resampler/afl_rsmp_horiz_chk.sv
 rtl/resampler/afl_rsmp_strip_chk.sv
+rtl/resampler/afl_rsmp_strip_path_chk.sv
 rtl/in_color/afl_in_color_chk.sv
 rtl/blender/afl_blender_chk.sv
 rtl/out_color/afl_out_color_chk.sv
@@ -34,6 +35,7 @@ rtl/unpack/afl_unpack_bind.sv
 rtl/resampler/afl_resampler_bind.sv
 rtl/resampler/afl_rsmp_horiz_bind.sv
 rtl/resampler/afl_rsmp_strip_bind.sv
+rtl/resampler/afl_rsmp_strip_path_bind.sv
 rtl/in_color/afl_in_color_bind.sv
 rtl/blender/afl_blender_bind.sv
 rtl/out_color/afl_out_color_bind.sv

@@ -836,6 +836,7 @@ package afl_pkg;
 
   typedef struct packed {
     afl_src_pixel_t [FP_PIXELS-1:0] pixel;    // row major, 8 columns
+    afl_fp16_warn_t [FP_PIXELS-1:0] special;  // FP16 specials before handling, strip segments only
     logic                           nofetch;
     logic [SLOT_W-1:0]              slot;
     logic [PLANE_W-1:0]             plane;

@@ -16,7 +16,9 @@ module afl_resampler
           afl_stream_if.sink   comp_in,
           afl_stream_if.sink   strip_in,
           afl_stream_if.source quad_out,
-          afl_tbl_wr_if.sink   tbl
+          afl_tbl_wr_if.sink   tbl,
+
+    output afl_fp16_warn_t strip_warn
 );
 
   localparam int unsigned BlockStages = 19;
@@ -322,7 +324,8 @@ module afl_resampler
       .item         (item_s),
       .quad_valid   (strip_valid),
       .quad_ready   (strip_ready),
-      .quad         (strip_quad)
+      .quad         (strip_quad),
+      .warn         (strip_warn)
   );
 
   // Merge: the head pass's path until its pass_end quad

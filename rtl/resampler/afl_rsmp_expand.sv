@@ -2,7 +2,9 @@
 // the horizontal plan for a whole band; we send its footprint on as the
 // band's next segment and turn it into one plan per band row, one clock
 // each. With SlotFlipY the band's rows are reversed first, so band rows
-// always count in ring order.
+// always count in ring order. We keep the FP16 specials of the last four
+// segments of every band row, as the horizontal stage keeps their pixels,
+// so that each plan carries the specials under every lane's taps.
 module afl_rsmp_expand
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -26,6 +28,8 @@ module afl_rsmp_expand
 );
 
   typedef afl_src_pixel_t [FP_COLS-1:0] segment_row_t;
+  typedef afl_fp16_warn_t [FP_COLS-1:0] special_row_t;
+  typedef afl_fp16_warn_t [STRIP_WINDOW_COLS-1:0] special_window_t;
 
   // Incoming record
   // The record's padding and the footprint's side fields are not read
@@ -36,22 +40,27 @@ module afl_rsmp_expand
   afl_strip_seg_t seg_in;
   segment_row_t [FP_ROWS-1:0] rows_in;
   segment_row_t [FP_ROWS-1:0] ordered;
+  special_row_t [FP_ROWS-1:0] special_in;
+  special_row_t [FP_ROWS-1:0] special_ordered;
   logic descend;
 
-  assign record  = rec;
-  assign rec_in  = afl_strip_rec_t'(record.rec);
-  assign seg_in  = rec_in.seg;
+  assign record = rec;
+  assign rec_in = afl_strip_rec_t'(record.rec);
+  assign seg_in = rec_in.seg;
   assign rows_in = record.pixel;
+  assign special_in = record.special;
   assign descend = cfg.cfg.slot[record.slot].ctrl.flip_y;
 
   // Band row k is footprint row band_rows - 1 - k when the walk descends
   always_comb begin
     ordered = rows_in;
+    special_ordered = special_in;
     if (descend) begin
       for (int row = 0; row < FP_ROWS; row++) begin
         for (int band_rows = 1; band_rows <= FP_ROWS; band_rows++) begin
           if (seg_in.band_rows == STRIP_BAND_W'(band_rows) && row < band_rows) begin
             ordered[row] = rows_in[band_rows-1-row];
+            special_ordered[row] = special_in[band_rows-1-row];
           end
         end
       end
@@ -60,7 +69,7 @@ module afl_rsmp_expand
 
   // Head record
   logic head_valid_q;
-  // The segment's column count is for unpack's warnings
+  // The segment's column count is not read here
   /* verilator lint_off UNUSEDSIGNAL */
   afl_strip_seg_t head_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -112,6 +121,60 @@ module afl_rsmp_expand
 
   assign segment = pixel_q;
 
+  // Specials of every band row's window, shifted as the horizontal stage
+  // shifts its window: once per record that takes a segment, before its
+  // first plan
+  special_window_t [FP_ROWS-1:0] special_q;
+  logic [3:0] taps_q;
+
+  function automatic logic [3:0] taps(input afl_filter_len_e length);
+    case (length)
+      FILTER_2TAP: return 4'd2;
+      FILTER_5TAP: return 4'd5;
+      FILTER_10TAP: return 4'd10;
+      default: return 4'd1;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      special_q <= '0;
+    end else if (rec_ready && rec_valid && seg_in.take) begin
+      for (int row = 0; row < FP_ROWS; row++) begin
+        special_q[row] <= {special_ordered[row], special_q[row][STRIP_WINDOW_COLS-1:FP_COLS]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_ready && rec_valid) begin
+      taps_q <= seg_in.one ? 4'd1 : taps(cfg.cfg.slot[record.slot].sclr.length_x);
+    end
+  end
+
+  // Specials under each lane's taps, columns offset to offset + taps - 1
+  special_window_t special_row;
+  strip_special_t  special_plan;
+
+  always_comb begin
+    special_row = special_q[0];
+    for (int row = 1; row < FP_ROWS; row++) begin
+      if (row_q == STRIP_BAND_W'(row)) begin
+        special_row = special_q[row];
+      end
+    end
+    for (int lane = 0; lane < STRIP_LANES; lane++) begin
+      special_plan[lane] = '0;
+      for (int col = 0; col < STRIP_WINDOW_COLS; col++) begin
+        logic [STRIP_WINDOW_W:0] distance;
+        distance = (STRIP_WINDOW_W + 1)'(col) - (STRIP_WINDOW_W + 1)'(head_q.offset[lane]);
+        if (col >= int'(head_q.offset[lane]) && distance < (STRIP_WINDOW_W + 1)'(taps_q)) begin
+          special_plan[lane] = special_plan[lane] | special_row[col];
+        end
+      end
+    end
+  end
+
   // Plan of the current band row
   always_comb begin
     plan.take = head_q.take && row_q == '0;
@@ -126,6 +189,7 @@ module afl_rsmp_expand
     plan.slot = slot_q;
     plan.one = head_q.one;
     plan.fp16 = head_q.fp16;
+    plan.special = special_plan;
   end
 
 endmodule

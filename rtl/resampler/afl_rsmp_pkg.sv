@@ -138,6 +138,10 @@ package afl_rsmp_pkg;
     afl_src_dest_t           dest;
   } strip_item_t;
 
+  // FP16 specials under the horizontal taps of each lane of a plan or a
+  // beat, before the slot's handling mode
+  typedef afl_fp16_warn_t [2*PPC-1:0] strip_special_t;
+
   // Plans and quads as the geometry engine gives them, with phases in place
   // of coefficients
   typedef struct packed {
@@ -153,6 +157,7 @@ package afl_rsmp_pkg;
     logic [SLOT_W-1:0]                    slot;
     logic                                 one;
     logic                                 fp16;
+    strip_special_t                       special;
   } strip_phase_plan_t;
 
 

@@ -2,7 +2,9 @@
 // take the next free rows of a ring of twelve, and destination quads wait on
 // their own stream until every row their taps reach is in. A quad reads one
 // quad address of up to ten rows in one clock, filters it down the column and
-// hands back the rows that no later quad of its pass reads.
+// hands back the rows that no later quad of its pass reads. The ring also
+// keeps the FP16 specials under each horizontal result's taps, and a quad
+// raises those of its tapped rows in its covered, unfilled lanes.
 module afl_rsmp_strip
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -11,9 +13,10 @@ module afl_rsmp_strip
     input logic clk,
     input logic rst_n,
 
-    input  logic        beat_valid,
-    output logic        beat_ready,
-    input  strip_beat_t beat,
+    input  logic           beat_valid,
+    output logic           beat_ready,
+    input  strip_beat_t    beat,
+    input  strip_special_t beat_special,
 
     input  logic        item_valid,
     output logic        item_ready,
@@ -21,13 +24,17 @@ module afl_rsmp_strip
 
     output logic          quad_valid,
     input  logic          quad_ready,
-    output afl_src_quad_t quad
+    output afl_src_quad_t quad,
+
+    output afl_fp16_warn_t warn
 );
 
   localparam int unsigned Comps = 4;
   localparam int unsigned VertStages = 10;
   localparam int unsigned Stages = 2 + VertStages;
-  localparam int unsigned WordW = PPC * $bits(afl_src_pixel_t);
+  localparam int unsigned PixelW = PPC * $bits(afl_src_pixel_t);
+  localparam int unsigned SpecialW = PPC * $bits(afl_fp16_warn_t);
+  localparam int unsigned WordW = SpecialW + PixelW;
 
   // Ring accounts, seen by the writer and the reader
   strip_count_t written_q;
@@ -45,22 +52,23 @@ module afl_rsmp_strip
   logic beat_s_valid;
   logic beat_s_ready;
   strip_beat_t beat_s;
+  strip_special_t beat_special_s;
   logic beat_fire;
   logic band_done;
   strip_slot_t beat_slot;
   logic [STRIP_SLOT_W:0] beat_slot_sum;
 
   afl_skid #(
-      .WIDTH($bits(strip_beat_t))
+      .WIDTH($bits(strip_special_t) + $bits(strip_beat_t))
   ) u_beat_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (beat_valid),
       .in_ready (beat_ready),
-      .in_data  (beat),
+      .in_data  ({beat_special, beat}),
       .out_valid(beat_s_valid),
       .out_ready(beat_s_ready),
-      .out_data (beat_s)
+      .out_data ({beat_special_s, beat_s})
   );
 
   // A band takes its rows only when all of them are free
@@ -207,7 +215,7 @@ module afl_rsmp_strip
           .clk    (clk),
           .wr_en  (beat_fire && beat_s.quad_en[bank] && beat_slot == STRIP_SLOT_W'(row)),
           .wr_addr(beat_s.pair),
-          .wr_data(beat_s.pixel[bank*PPC+:PPC]),
+          .wr_data({beat_special_s[bank*PPC+:PPC], beat_s.pixel[bank*PPC+:PPC]}),
           .rd_en  (issue && !head_q.nofetch && read_odd == 1'(bank)),
           .rd_addr(read_pair),
           .rd_data(ram_word[row][bank])
@@ -232,8 +240,10 @@ module afl_rsmp_strip
     end
   end
 
-  // Stage 2: taps gathered from their rows
+  // Stage 2: taps gathered from their rows, and the specials of the rows
+  // that the taps up to the span read
   afl_src_pixel_t [LONG_TAPS-1:0][PPC-1:0] tap_2;
+  afl_fp16_warn_t [PPC-1:0] special_2;
   // Only the filter controls and the record are read from here on
   /* verilator lint_off UNUSEDSIGNAL */
   strip_item_t item_2;
@@ -241,14 +251,22 @@ module afl_rsmp_strip
 
   always_ff @(posedge clk) begin
     if (enable) begin
+      afl_fp16_warn_t [PPC-1:0] special;
+      special = '0;
       for (int k = 0; k < LONG_TAPS; k++) begin
-        tap_2[k] <= ram_word[0][odd_1];
+        logic [WordW-1:0] word;
+        word = ram_word[0][odd_1];
         for (int row = 1; row < STRIP_ROWS; row++) begin
           if (tap_slot_1[k] == STRIP_SLOT_W'(row)) begin
-            tap_2[k] <= ram_word[row][odd_1];
+            word = ram_word[row][odd_1];
           end
         end
+        tap_2[k] <= word[PixelW-1:0];
+        if (k <= int'(item_1.span)) begin
+          special = special | word[WordW-1:PixelW];
+        end
       end
+      special_2 <= special;
       item_2 <= item_1;
     end
   end
@@ -277,6 +295,28 @@ module afl_rsmp_strip
           .clamp_unit(item_2.clamp_unit),
           .result    (filtered[lane][comp])
       );
+    end
+  end
+
+  // Warnings of the covered, unfilled lanes, once per quad
+  logic [PPC-1:0] live_2;
+  afl_fp16_warn_t warn_2;
+
+  always_comb begin
+    live_2 = item_2.dest.lanes & ~item_2.dest.fill;
+    warn_2 = '0;
+    for (int lane = 0; lane < PPC; lane++) begin
+      if (live_2[lane]) begin
+        warn_2 = warn_2 | special_2[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      warn <= '0;
+    end else begin
+      warn <= enable && valid_q[1] && !item_2.nofetch ? warn_2 : '0;
     end
   end
 

@@ -22,5 +22,11 @@ bind afl_rsmp_strip afl_rsmp_strip_chk u_afl_rsmp_strip_chk (
     .beat_s_ready(beat_s_ready),
     .band_done   (band_done),
     .written_q   (written_q),
-    .pass_base_q (pass_base_q)
+    .pass_base_q (pass_base_q),
+    .enable      (enable),
+    .stage_2     (valid_q[1]),
+    .item_2      (item_2),
+    .live_2      (live_2),
+    .special_2   (special_2),
+    .warn        (warn)
 );

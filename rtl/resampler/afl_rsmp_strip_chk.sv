@@ -4,29 +4,35 @@ module afl_rsmp_strip_chk
   import afl_src_pkg::*;
   import afl_rsmp_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          beat_valid,
-    input logic                          beat_ready,
-    input strip_beat_t                   beat,
-    input logic                          item_valid,
-    input logic                          item_ready,
-    input strip_item_t                   item,
-    input logic                          quad_valid,
-    input logic                          quad_ready,
-    input afl_src_quad_t                 quad,
-    input strip_count_t                  held,
-    input logic                          issue,
-    input strip_item_t                   head_q,
-    input strip_row_t    [LONG_TAPS-1:0] tap_row_q,
-    input strip_row_t                    released_q,
-    input logic                          head_valid_q,
-    input logic                          rows_in,
-    input logic                          beat_s_valid,
-    input logic                          beat_s_ready,
-    input logic                          band_done,
-    input strip_count_t                  written_q,
-    input strip_count_t                  pass_base_q
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           beat_valid,
+    input logic                           beat_ready,
+    input strip_beat_t                    beat,
+    input logic                           item_valid,
+    input logic                           item_ready,
+    input strip_item_t                    item,
+    input logic                           quad_valid,
+    input logic                           quad_ready,
+    input afl_src_quad_t                  quad,
+    input strip_count_t                   held,
+    input logic                           issue,
+    input strip_item_t                    head_q,
+    input strip_row_t     [LONG_TAPS-1:0] tap_row_q,
+    input strip_row_t                     released_q,
+    input logic                           head_valid_q,
+    input logic                           rows_in,
+    input logic                           beat_s_valid,
+    input logic                           beat_s_ready,
+    input logic                           band_done,
+    input strip_count_t                   written_q,
+    input strip_count_t                   pass_base_q,
+    input logic                           enable,
+    input logic                           stage_2,
+    input strip_item_t                    item_2,
+    input logic           [      PPC-1:0] live_2,
+    input afl_fp16_warn_t [      PPC-1:0] special_2,
+    input afl_fp16_warn_t                 warn
 );
 
   localparam int unsigned Ends = STRIP_ROWS + 1;
@@ -103,6 +109,32 @@ module afl_rsmp_strip_chk
       end
     end
   end
+
+  // A warning comes only from an FP16 quad with a covered, unfilled lane
+  // whose taps read a special
+  logic [PPC-1:0] special_lanes_2;
+
+  always_comb begin
+    for (int lane = 0; lane < PPC; lane++) begin
+      special_lanes_2[lane] = special_2[lane] != '0;
+    end
+  end
+
+  a_warn_live :
+  assert property (@(posedge clk) disable iff (!rst_n) warn != '0 |-> $past(
+      enable && stage_2 && !item_2.nofetch && item_2.fp16 && (live_2 & special_lanes_2) != '0
+  ));
+
+  a_warn_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(warn));
+
+  c_special_unread :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      enable && stage_2 && !item_2.nofetch && special_lanes_2 != '0
+      && (live_2 & special_lanes_2) == '0);
+
+  c_warn :
+  cover property (@(posedge clk) disable iff (!rst_n) warn != '0);
 
   a_pass_rows :
   assert property (@(posedge clk) disable iff (!rst_n) issue && head_q.pass_last |-> pass_end_seen);

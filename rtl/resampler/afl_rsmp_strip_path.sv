@@ -1,6 +1,7 @@
 // Strip path of the resampler: plans and quads come with phases, look up
 // their coefficients in two clocks, and drive the horizontal stage, the
-// ring and the vertical stage.
+// ring and the vertical stage. The FP16 specials of a writing plan wait in
+// a FIFO beside the horizontal stage and join its beat on the way out.
 module afl_rsmp_strip_path
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -19,17 +20,22 @@ module afl_rsmp_strip_path
     output logic              plan_ready,
     input  strip_phase_plan_t plan,
 
-    input  logic              item_valid,
-    output logic              item_ready,
+    input  logic            item_valid,
+    output logic            item_ready,
     input  afl_strip_item_t item,
 
     output logic          quad_valid,
     input  logic          quad_ready,
-    output afl_src_quad_t quad
+    output afl_src_quad_t quad,
+
+    output afl_fp16_warn_t warn
 );
 
   localparam int unsigned Lanes = 2 * PPC;
   localparam int unsigned LookupStages = 2;
+  // Beats inside the horizontal stage: two in its plan skid buffer, twelve
+  // in its pipeline and two in its output skid buffer
+  localparam int unsigned SpecialDepth = 16;
 
   // Plan coefficients
   logic plan_enable;
@@ -71,7 +77,8 @@ module afl_rsmp_strip_path
   );
 
   always_comb begin
-    // The phases and the slot are spent on the lookup
+    // The phases and the slot are spent on the lookup, and the specials
+    // take the FIFO
     /* verilator lint_off UNUSEDSIGNAL */
     strip_phase_plan_t late;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -90,6 +97,38 @@ module afl_rsmp_strip_path
   end
 
   assign coef_plan_valid = plan_valid_q[LookupStages-1];
+
+  // Specials of the writing plans, in beat order
+  logic horiz_plan_valid;
+  logic horiz_plan_ready;
+  logic special_push;
+  logic special_room;
+  logic special_pop;
+  strip_special_t beat_special;
+  // Observed by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic special_valid;
+  logic [$clog2(SpecialDepth+1)-1:0] special_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign horiz_plan_valid = coef_plan_valid && (!coef_plan.write || special_room);
+  assign coef_plan_ready = horiz_plan_ready && (!coef_plan.write || special_room);
+  assign special_push = horiz_plan_valid && horiz_plan_ready && coef_plan.write;
+
+  afl_fifo #(
+      .WIDTH($bits(strip_special_t)),
+      .DEPTH(SpecialDepth)
+  ) u_special (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (special_push),
+      .in_ready (special_room),
+      .in_data  (plan_q[LookupStages-1].special),
+      .out_valid(special_valid),
+      .out_ready(special_pop),
+      .out_data (beat_special),
+      .count    (special_count)
+  );
 
   // Quad coefficients
   logic item_enable;
@@ -164,26 +203,30 @@ module afl_rsmp_strip_path
       .segment_valid(segment_valid),
       .segment_ready(segment_ready),
       .segment      (segment),
-      .plan_valid   (coef_plan_valid),
-      .plan_ready   (coef_plan_ready),
+      .plan_valid   (horiz_plan_valid),
+      .plan_ready   (horiz_plan_ready),
       .plan         (coef_plan),
       .beat_valid   (beat_valid),
       .beat_ready   (beat_ready),
       .beat         (beat)
   );
 
+  assign special_pop = beat_valid && beat_ready;
+
   afl_rsmp_strip u_strip (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .beat_valid(beat_valid),
-      .beat_ready(beat_ready),
-      .beat      (beat),
-      .item_valid(coef_item_valid),
-      .item_ready(coef_item_ready),
-      .item      (coef_item),
-      .quad_valid(quad_valid),
-      .quad_ready(quad_ready),
-      .quad      (quad)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .beat_valid  (beat_valid),
+      .beat_ready  (beat_ready),
+      .beat        (beat),
+      .beat_special(beat_special),
+      .item_valid  (coef_item_valid),
+      .item_ready  (coef_item_ready),
+      .item        (coef_item),
+      .quad_valid  (quad_valid),
+      .quad_ready  (quad_ready),
+      .quad        (quad),
+      .warn        (warn)
   );
 
 endmodule

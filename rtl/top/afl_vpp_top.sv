@@ -197,24 +197,28 @@ module afl_vpp_top
   );
 
   // Unpack and chroma upsampler
+  afl_fp16_warn_t strip_warn;
+
   afl_unpack_cups u_unpack (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg_bus),
-      .fp_in   (fp_data_stream),
-      .comp_out(fp_comp_stream),
-      .status  (status_bus)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg_bus),
+      .fp_in     (fp_data_stream),
+      .comp_out  (fp_comp_stream),
+      .status    (status_bus),
+      .strip_warn(strip_warn)
   );
 
   // Resampler
   afl_resampler u_resampler (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg_bus),
-      .comp_in (fp_comp_stream),
-      .strip_in(strip_item_stream),
-      .quad_out(scaled_stream),
-      .tbl     (tbl_bus)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg_bus),
+      .comp_in   (fp_comp_stream),
+      .strip_in  (strip_item_stream),
+      .quad_out  (scaled_stream),
+      .tbl       (tbl_bus),
+      .strip_warn(strip_warn)
   );
 
   // Input color pipeline

@@ -11,7 +11,10 @@ module afl_unpack_cups
           afl_cfg_if.unit      cfg,
           afl_stream_if.sink   fp_in,
           afl_stream_if.source comp_out,
-          afl_status_if.unpack status
+          afl_status_if.unpack status,
+
+    // UNPACK warnings of the strip path, raised by the resampler
+    input afl_pkg::afl_fp16_warn_t strip_warn
 );
 
   // Stream ends, also seen by the bound checker
@@ -130,6 +133,7 @@ module afl_unpack_cups
   afl_fp_comp_t unpacked;
   afl_cups_plan_t plan;
   afl_cups_plan_t plan_q;
+  afl_fp16_warn_t footprint_warn;
 
   // A window read waits only for the holding register, and its samples are
   // written once the footprint ahead of it has left the unpack register.
@@ -144,8 +148,10 @@ module afl_unpack_cups
       .in       (data),
       .out_valid(unpacked_valid),
       .out      (unpacked),
-      .warn     (status.warn_unpack)
+      .warn     (footprint_warn)
   );
+
+  assign status.warn_unpack = footprint_warn | strip_warn;
 
   afl_cups_plan u_plan (
       .slot    (slot_fields),

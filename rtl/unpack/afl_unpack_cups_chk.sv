@@ -82,16 +82,26 @@ module afl_unpack_cups_chk
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_item |-> count_q < (PtrW + 1)'(Depth));
 
-  // A strip segment's warning window lies in the footprint
+  // A strip segment's band lies in the footprint
   afl_src_pkg::afl_strip_rec_t in_strip;
+  afl_src_pkg::afl_strip_rec_t out_strip;
 
-  assign in_strip = afl_src_pkg::afl_strip_rec_t'(in_data.rec);
+  assign in_strip  = afl_src_pkg::afl_strip_rec_t'(in_data.rec);
+  assign out_strip = afl_src_pkg::afl_strip_rec_t'(out_data.rec);
 
   a_strip_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_item && in_strip.strip && !in_data.nofetch |-> in_strip.seg.take
       && in_strip.seg.band_rows != '0 && 32'(in_strip.seg.band_rows) <= FP_ROWS
       && in_strip.seg.cols != '0 && 32'(in_strip.seg.cols) <= FP_COLS);
+
+  // Only strip segments carry their specials on
+  a_special_strip_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (!out_strip.strip || out_data.nofetch) |-> out_data.special == '0);
+
+  c_strip_special :
+  cover property (@(posedge clk) disable iff (!rst_n) out_take && out_data.special != '0);
 
   c_strip_segment :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -3,8 +3,8 @@
 // padding; FP16 pixels keep their bits after the slot's special-value mode.
 // Inf and NaN inputs are reported as warnings for the pixels under the taps
 // of the lanes the request serves, which we read from the plan in the record.
-// A strip segment has no such plan, so there it is the pixels of the walked
-// window: its first cols columns of its first band_rows rows.
+// A strip segment has no such plan. Its specials go on per pixel to the
+// resampler, whose vertical stage knows which lanes read them.
 module afl_unpack_fmt
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -90,8 +90,6 @@ module afl_unpack_fmt
   int unsigned taps_x;
   int unsigned taps_y;
   logic [FP_PIXELS-1:0] tapped;
-  logic [FP_PIXELS-1:0] walked;
-  logic [FP_PIXELS-1:0] sampled;
 
   function automatic int unsigned taps(input afl_filter_len_e length);
     case (length)
@@ -152,17 +150,6 @@ module afl_unpack_fmt
       end
     end
   end
-
-  always_comb begin
-    for (int row = 0; row < FP_ROWS; row++) begin
-      for (int col = 0; col < FP_COLS; col++) begin
-        walked[FP_COLS*row+col] = col < int'(strip_rec.seg.cols)
-            && row < int'(strip_rec.seg.band_rows);
-      end
-    end
-  end
-
-  assign sampled = strip_rec.strip ? walked : tapped;
 
   // Pixels
   afl_pixel_t [FP_PIXELS-1:0] pixel;
@@ -232,7 +219,7 @@ module afl_unpack_fmt
   always_comb begin
     seen = '0;
     for (int index = 0; index < FP_PIXELS; index++) begin
-      if (sampled[index]) begin
+      if (tapped[index] && !strip_rec.strip) begin
         seen |= pixel_warn[index];
       end
     end
@@ -259,6 +246,7 @@ module afl_unpack_fmt
       for (int index = 0; index < FP_PIXELS; index++) begin
         out.pixel[index] <= src_pixel_widen(pixel[index]);
       end
+      out.special <= strip_rec.strip && !in.nofetch ? pixel_warn : '0;
       out.nofetch <= in.nofetch;
       out.slot <= in.slot;
       out.plane <= in.plane;

@@ -1,7 +1,8 @@
 // Unit test of the resampler against a model of the interface
 // specification's "Filters" section: footprint passes and strip passes in
 // one pass order, with segment records and destination items made from the
-// rules of "Strip passes" and "Strip buffer" in the design document
+// rules of "Strip passes" and "Strip buffer" in the design document. FP16
+// strip passes also check the UNPACK warnings of the vertical stage.
 module tb_afl_resampler;
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -24,15 +25,17 @@ module tb_afl_resampler;
   afl_stream_if #(.T(afl_fp_comp_t)) comp_s (.clk(clk));
   afl_stream_if #(.T(afl_strip_item_t)) item_s (.clk(clk));
   afl_stream_if #(.T(afl_src_quad_t)) quad_s (.clk(clk));
+  afl_fp16_warn_t strip_warn;
 
   afl_resampler u_resampler (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .comp_in (comp_s),
-      .strip_in(item_s),
-      .quad_out(quad_s),
-      .tbl     (tbl)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .comp_in   (comp_s),
+      .strip_in  (item_s),
+      .quad_out  (quad_s),
+      .tbl       (tbl),
+      .strip_warn(strip_warn)
   );
 
   initial begin
@@ -48,6 +51,9 @@ module tb_afl_resampler;
   string expected_what[$];
   afl_fp_comp_t records[$];
   afl_strip_item_t items[$];
+  afl_fp16_warn_t warn_expected[$];
+  int warn_pulses;
+  int unread_quads;
   bit strip_slot[NUM_SLOTS];
   int errors;
   int checked;
@@ -704,12 +710,29 @@ module tb_afl_resampler;
     return $urandom_range(0, 4) == 0 ? 20'($urandom()) : 20'($urandom_range(0, 65535));
   endfunction
 
+  // Specials of one source word, as unpack reports them
+  function automatic afl_fp16_warn_t word_special(input logic [19:0] word);
+    afl_fp16_warn_t special;
+    special = '0;
+    special.nan = word[14:10] == 5'h1F && word[9:0] != '0;
+    special.pos_inf = word[14:10] == 5'h1F && word[9:0] == '0 && !word[15];
+    special.neg_inf = word[14:10] == 5'h1F && word[9:0] == '0 && word[15];
+    return special;
+  endfunction
+
   function automatic afl_fp_comp_t strip_record(input int slot, input afl_strip_seg_t seg,
                                                 input afl_src_pixel_t [FP_PIXELS-1:0] pixels);
     afl_fp_comp_t   item;
     afl_strip_rec_t rec;
     item = '0;
     item.pixel = pixels;
+    if (seg.fp16 && seg.take) begin
+      for (int p = 0; p < FP_PIXELS; p++) begin
+        for (int comp = 0; comp < 4; comp++) begin
+          item.special[p] = item.special[p] | word_special(pixels[p][comp]);
+        end
+      end
+    end
     item.nofetch = !seg.take;
     item.slot = SLOT_W'(slot);
     rec = '0;
@@ -753,6 +776,7 @@ module tb_afl_resampler;
     int low_row[MaxLines];
     logic [19:0] source[][][4];
     logic [19:0] horizontal[][MaxColumns][4];
+    afl_fp16_warn_t horizontal_special[][MaxColumns];
     int write_at[$];
     int write_quads[$];
     int write_pair[$];
@@ -819,6 +843,7 @@ module tb_afl_resampler;
     // Source and the horizontal pass of the specification
     source = new[rows];
     horizontal = new[rows];
+    horizontal_special = new[rows];
     foreach (source[r]) begin
       source[r] = new[source_cols];
       for (int c = 0; c < source_cols; c++) begin
@@ -827,11 +852,13 @@ module tb_afl_resampler;
       for (int d = 0; d < MaxColumns; d++) begin
         int dd;
         dd = d < columns ? d : columns - 1;
+        horizontal_special[r][d] = '0;
         for (int comp = 0; comp < 4; comp++) begin
           logic [19:0] taps[];
           taps = new[taps_x];
           for (int k = 0; k < taps_x; k++) begin
             taps[k] = source[r][clamp_index(tap_col[dd]+k, source_cols)][comp];
+            if (fp16) horizontal_special[r][d] = horizontal_special[r][d] | word_special(taps[k]);
           end
           horizontal[r][d][comp] = taps_x == 1 ? taps[0] : tap_sum(taps, coef_x[dd], fp16);
         end
@@ -957,7 +984,8 @@ module tb_afl_resampler;
         for (int lane = 0; lane < PPC; lane++) begin
           quad.lanes[lane] = q * PPC + lane >= lead && q * PPC + lane < columns;
         end
-        quad.fill = '0;
+        // Filled lanes are filtered like the others, but raise no warning
+        quad.fill = $urandom_range(0, 3) == 0 ? quad.lanes & PPC'($urandom()) : '0;
         quad.pass_end = last_of_pass;
         it = '0;
         it.nofetch = rows == 0 || $urandom_range(0, 24) == 0;
@@ -979,6 +1007,24 @@ module tb_afl_resampler;
         items.push_back(it);
         want = '0;
         want.quad = dest_unpack(it.dest);
+        if (!it.nofetch && fp16) begin
+          afl_fp16_warn_t warn;
+          afl_fp16_warn_t unread;
+          warn   = '0;
+          unread = '0;
+          for (int lane = 0; lane < PPC; lane++) begin
+            for (int k = 0; k < taps_y; k++) begin
+              int row;
+              afl_fp16_warn_t special;
+              row = flip_y ? first_row[line] - k : first_row[line] + k;
+              special = horizontal_special[clamp_index(row, rows)][q*PPC+lane];
+              if (quad.lanes[lane] && !quad.fill[lane]) warn = warn | special;
+              else unread = unread | special;
+            end
+          end
+          if (warn != '0) warn_expected.push_back(warn);
+          if (unread != '0 && warn == '0) unread_quads++;
+        end
         if (!it.nofetch) begin
           for (int lane = 0; lane < PPC; lane++) begin
             for (int comp = 0; comp < 4; comp++) begin
@@ -1055,6 +1101,23 @@ module tb_afl_resampler;
     end
     $fclose(file);
   endtask
+
+  // Strip warnings, one pulse per quad whose live lanes read a special
+  always @(posedge clk) begin
+    if (rst_n && strip_warn != '0) begin
+      warn_pulses++;
+      if (warn_expected.size() == 0) begin
+        errors++;
+        $error("resampler: strip warning %b with none expected", strip_warn);
+      end else begin
+        if (strip_warn !== warn_expected[0]) begin
+          errors++;
+          $error("resampler: strip warning %b, expected %b", strip_warn, warn_expected[0]);
+        end
+        void'(warn_expected.pop_front());
+      end
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Checking
@@ -1169,6 +1232,8 @@ module tb_afl_resampler;
     unaligned_passes = 0;
     last_quad_passes = 0;
     foot_passes = 0;
+    warn_pulses = 0;
+    unread_quads = 0;
     in_rate = 100;
     out_rate = 100;
     comp_s.valid = 1'b0;
@@ -1227,6 +1292,16 @@ module tb_afl_resampler;
       $error("no strip pass on an unaligned tile or in the ring row's last quad");
     end
     $display("PERF resampler_footprint_passes %0d", foot_passes);
+    $display("PERF resampler_strip_warnings %0d", warn_pulses);
+    $display("PERF resampler_strip_quads_unread_specials %0d", unread_quads);
+    if (warn_expected.size() != 0) begin
+      errors++;
+      $error("%0d strip warnings missing", warn_expected.size());
+    end
+    if (warn_pulses == 0 || unread_quads == 0) begin
+      errors++;
+      $error("no strip warning, or no quad whose specials only dead lanes read");
+    end
     if (errors != 0) $fatal(1, "tb_afl_resampler: %0d errors", errors);
     $display("resampler: %0d quads checked", checked);
     $display("PASS");

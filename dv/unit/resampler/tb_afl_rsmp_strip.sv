@@ -22,17 +22,19 @@ module tb_afl_rsmp_strip;
   afl_src_quad_t quad;
 
   afl_rsmp_strip u_strip (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .beat_valid(beat_valid),
-      .beat_ready(beat_ready),
-      .beat      (beat),
-      .item_valid(item_valid),
-      .item_ready(item_ready),
-      .item      (item),
-      .quad_valid(quad_valid),
-      .quad_ready(quad_ready),
-      .quad      (quad)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .beat_valid  (beat_valid),
+      .beat_ready  (beat_ready),
+      .beat        (beat),
+      .beat_special('0),
+      .item_valid  (item_valid),
+      .item_ready  (item_ready),
+      .item        (item),
+      .quad_valid  (quad_valid),
+      .quad_ready  (quad_ready),
+      .quad        (quad),
+      .warn        ()
   );
 
   initial begin

@@ -48,7 +48,8 @@ module tb_afl_rsmp_strip_path;
       .item         (item),
       .quad_valid   (quad_valid),
       .quad_ready   (quad_ready),
-      .quad         (quad)
+      .quad         (quad),
+      .warn         ()
   );
 
   initial begin

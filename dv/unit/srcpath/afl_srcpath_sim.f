@@ -35,4 +35,6 @@ rtl/resampler/afl_resampler_bind.sv
 rtl/resampler/afl_rsmp_horiz_chk.sv
 rtl/resampler/afl_rsmp_horiz_bind.sv
 rtl/resampler/afl_rsmp_strip_chk.sv
+rtl/resampler/afl_rsmp_strip_path_chk.sv
 rtl/resampler/afl_rsmp_strip_bind.sv
+rtl/resampler/afl_rsmp_strip_path_bind.sv

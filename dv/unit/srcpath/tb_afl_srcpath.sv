@@ -22,24 +22,27 @@ module tb_afl_srcpath;
   afl_stream_if #(.T(afl_fp_comp_t)) comp_s (.clk(clk));
   afl_stream_if #(.T(afl_src_quad_t)) quad_s (.clk(clk));
   afl_stream_if #(.T(afl_strip_item_t)) item_s (.clk(clk));
+  afl_fp16_warn_t strip_warn;
 
   afl_unpack_cups u_unpack (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .fp_in   (fp_s),
-      .comp_out(comp_s),
-      .status  (status)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .fp_in     (fp_s),
+      .comp_out  (comp_s),
+      .status    (status),
+      .strip_warn(strip_warn)
   );
 
   afl_resampler u_resampler (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .comp_in (comp_s),
-      .strip_in(item_s),
-      .quad_out(quad_s),
-      .tbl     (tbl)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .comp_in   (comp_s),
+      .strip_in  (item_s),
+      .quad_out  (quad_s),
+      .tbl       (tbl),
+      .strip_warn(strip_warn)
   );
 
   // Every pass here runs on the footprint path, so the item stream is an

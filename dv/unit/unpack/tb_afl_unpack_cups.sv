@@ -2,8 +2,8 @@
 // behavioural surface cache between them. Luma footprint requests of random
 // YUV slots walk their source like the geometry engine does, and every output
 // component is checked against a model of the interface specification. Strip
-// passes send segment records in bands of one to five rows, and FP16 slots
-// check the warnings of the segments' walked windows.
+// passes send segment records in bands of one to five rows. FP16 segments
+// carry every pixel's specials on to the resampler and raise no warning here.
 module tb_afl_unpack_cups;
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -33,12 +33,13 @@ module tb_afl_unpack_cups;
   );
 
   afl_unpack_cups u_unpack (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .fp_in   (data_s),
-      .comp_out(comp_s),
-      .status  (status)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .fp_in     (data_s),
+      .comp_out  (comp_s),
+      .status    (status),
+      .strip_warn('0)
   );
 
   initial begin
@@ -92,14 +93,13 @@ module tb_afl_unpack_cups;
   bit slot_on[NUM_SLOTS];
 
   afl_fp_comp_t expected[$];
-  afl_fp16_warn_t warn_expected[$];
   int errors;
   int checked;
   int windows;
   int segments;
   int short_bands;
   int outside_segments;
-  int warnings;
+  int specials;
   int cycle;
   int in_rate;
   int out_rate;
@@ -292,28 +292,6 @@ module tb_afl_unpack_cups;
     return v;
   endfunction
 
-  // Warnings of a record: a strip segment's walked window, nothing for the
-  // footprint records, whose plans serve no lane here
-  function automatic afl_fp16_warn_t model_warn(afl_fp_req_t req);
-    afl_fp16_warn_t warn = '0;
-    afl_strip_rec_t strip = afl_strip_rec_t'(req.rec);
-    if (req.nofetch || !strip.strip || cfg.cfg.slot[req.slot].fmt.pixel_format != FMT_FP16_RGBA) begin
-      return warn;
-    end
-    for (int r = 0; r < int'(strip.seg.band_rows); r++) begin
-      for (int c = 0; c < int'(strip.seg.cols); c++) begin
-        int x = int'(req.x) + c;
-        int y = int'(req.y) + r;
-        if (x < int'(req.clamp.x0)) x = int'(req.clamp.x0);
-        if (x > int'(req.clamp.x1) - 1) x = int'(req.clamp.x1) - 1;
-        if (y < int'(req.clamp.y0)) y = int'(req.clamp.y0);
-        if (y > int'(req.clamp.y1) - 1) y = int'(req.clamp.y1) - 1;
-        for (int comp = 0; comp < 4; comp++) void'(fp16_value(req.slot, x, y, comp, warn));
-      end
-    end
-    return warn;
-  endfunction
-
   function automatic afl_fp_comp_t model(afl_fp_req_t req);
     afl_fp_comp_t item = '0;
     afl_slot_cfg_t s = cfg.cfg.slot[req.slot];
@@ -334,10 +312,12 @@ module tb_afl_unpack_cups;
         if (y < int'(req.clamp.y0)) y = int'(req.clamp.y0);
         if (y > int'(req.clamp.y1) - 1) y = int'(req.clamp.y1) - 1;
         if (f == FMT_FP16_RGBA) begin
-          afl_fp16_warn_t unused = '0;
+          afl_fp16_warn_t special = '0;
+          afl_strip_rec_t strip = afl_strip_rec_t'(req.rec);
           for (int comp = 0; comp < 4; comp++) begin
-            item.pixel[FP_COLS*r+c][comp] = SRC_COMP_W'(fp16_value(req.slot, x, y, comp, unused));
+            item.pixel[FP_COLS*r+c][comp] = SRC_COMP_W'(fp16_value(req.slot, x, y, comp, special));
           end
+          if (strip.strip) item.special[FP_COLS*r+c] = special;
           continue;
         end
         luma = widen_value(raw_value(req.slot, 0, x, y, 0), depth_of(f), replicate);
@@ -420,20 +400,11 @@ module tb_afl_unpack_cups;
     comp_s.ready = $urandom_range(0, 99) < out_rate;
   end
 
-  // Warnings, in record order
+  // Unpack raises no warning of its own for these records
   always @(posedge clk) begin
     if (rst_n && status.warn_unpack != '0) begin
-      warnings++;
-      if (warn_expected.size() == 0) begin
-        errors++;
-        $error("warning %b with none expected", status.warn_unpack);
-      end else begin
-        if (status.warn_unpack !== warn_expected[0]) begin
-          errors++;
-          $error("warning %b, expected %b", status.warn_unpack, warn_expected[0]);
-        end
-        void'(warn_expected.pop_front());
-      end
+      errors++;
+      $error("warning %b with none expected", status.warn_unpack);
     end
   end
 
@@ -451,8 +422,13 @@ module tb_afl_unpack_cups;
           errors++;
           $error("record mismatch: slot %0d nofetch %0d, expected slot %0d nofetch %0d",
                  comp_s.data.slot, comp_s.data.nofetch, want.slot, want.nofetch);
+        end else if (comp_s.data.special !== want.special) begin
+          errors++;
+          $error("slot %0d: specials %h, expected %h", want.slot, comp_s.data.special,
+                 want.special);
         end else if (!want.nofetch) begin
           for (int i = 0; i < FP_PIXELS; i++) begin
+            if (want.special[i] != '0) specials++;
             for (int comp = 0; comp < 4; comp++) begin
               if (comp_s.data.pixel[i][comp] !== want.pixel[i][comp]) begin
                 if (errors < 20) begin
@@ -590,9 +566,7 @@ module tb_afl_unpack_cups;
   endtask
 
   task automatic drive(afl_fp_req_t req);
-    afl_fp16_warn_t warn = model_warn(req);
     expected.push_back(model(req));
-    if (warn != '0) warn_expected.push_back(warn);
     while ($urandom_range(0, 99) >= in_rate) @(negedge clk);
     luma_s.valid = 1'b1;
     luma_s.data  = req;
@@ -731,7 +705,7 @@ module tb_afl_unpack_cups;
     segments = 0;
     short_bands = 0;
     outside_segments = 0;
-    warnings = 0;
+    specials = 0;
     cycle = 0;
     in_rate = 100;
     out_rate = 100;
@@ -753,22 +727,18 @@ module tb_afl_unpack_cups;
       cache_rate = job < 2 ? 100 : $urandom_range(30, 100);
       run_job(job, $urandom_range(1, NUM_SLOTS));
     end
-    if (warn_expected.size() != 0) begin
+    if (short_bands == 0 || outside_segments == 0 || specials == 0) begin
       errors++;
-      $error("%0d warnings missing", warn_expected.size());
-    end
-    if (short_bands == 0 || outside_segments == 0 || warnings == 0) begin
-      errors++;
-      $error("%0d segments in bands of one or two rows, %0d outside the box, %0d warnings",
-             short_bands, outside_segments, warnings);
+      $error("%0d segments in bands of one or two rows, %0d outside the box, %0d special pixels",
+             short_bands, outside_segments, specials);
     end
     if (errors != 0) begin
       $fatal(1, "tb_afl_unpack_cups: %0d errors in %0d footprints", errors, checked);
     end
     $display("unpack: %0d footprints checked, %0d chroma windows read", checked, windows);
     $display(
-        "unpack: %0d strip segments, %0d in bands of one or two rows, %0d outside the box, %0d warnings",
-        segments, short_bands, outside_segments, warnings);
+        "unpack: %0d strip segments, %0d in bands of one or two rows, %0d outside the box, %0d special pixels",
+        segments, short_bands, outside_segments, specials);
     $display("PASS");
     $finish;
   end
