@@ -452,11 +452,14 @@ replication or zero padding and applies the FP16 special-value mode.
 
 A segment record of the strip path (its top bit, the strip bit, set) carries
 no plan, and no unit between the geometry engine and the resampler reads a
-plan field of one. Unpack raises the FP16 warnings of a segment for every
-pixel of its walked window, which is its first ``cols`` columns of its first
-``band_rows`` rows, so a special value that no tap reaches is still
-reported there. A segment record without ``take`` is nofetch and passes the
-cache and unpack like any other nofetch record.
+plan field of one. Unpack therefore raises no warning for a segment.
+Instead it passes every pixel's +Inf, -Inf and NaN flags, taken before the
+slot's handling mode, beside the components (``special``), and the
+resampler's vertical stage raises them once it knows which lanes read them
+(see "Strip buffer" below). The vertical stage's warnings come back to
+unpack, which merges them into its own UNPACK pulses. A segment record
+without ``take`` is nofetch and passes the cache and unpack like any other
+nofetch record, with no flags.
 
 YUV chroma does not come with the luma footprint. ``afl_geom_planes`` sits
 between the geometry engine and the cache and works out, for every luma
@@ -583,7 +586,10 @@ makes from the strip path's record rules (bands, nofetch records, split pairs,
 flips, transpose, empty passes), each footprint pass announced by a marker
 item. It compares each quad, pixels and record, with its own model of the
 interface specification's "Filters" section, which reads the default
-coefficients from the specification's tables.
+coefficients from the specification's tables. Strip quads of FP16 slots
+also fill random lanes, and every UNPACK pulse of the vertical stage is
+compared with the specials that the model finds under the taps of the
+quad's covered, unfilled lanes.
 
 Block floating point keeps the multipliers at 20 x 10 bits: an FP16 tap
 aligned to its sum's exponent is an 11-bit mantissa with four guard bits and
@@ -776,10 +782,10 @@ clocks than the read bound allows (683 clocks at 2:1 in x, 1,365 at 2:1 and
 
 The ring RAMs are two banks per row, for even and odd quads, so that the
 horizontal stage can write two quads a clock. A bank is nine words of
-four pixels of 20-bit components (320 bits) in the large build and
-seventeen words of 160 bits in the small one. At 2,880 and 2,720 bits the
-RAM wrapper keeps every bank in flops, 69,120 bits in all in the large
-build (see "RAM macros" below).
+four pixels of 20-bit components and their 3-bit special flags (332 bits)
+in the large build and seventeen words of 166 bits in the small one. At
+2,988 and 2,822 bits the RAM wrapper keeps every bank in flops, 71,712
+bits in all in the large build (see "RAM macros" below).
 
 ``afl_rsmp_phase_coef`` looks up the coefficients that the plans and the
 quads carry, one row per port and clock, for eight horizontal lanes and one
@@ -799,6 +805,47 @@ The strip path has 480 multipliers of 20 x 10 bits in the large build (320
 in the horizontal stage, 160 in the vertical stage) and 240 in the small
 build.
 
+FP16 warnings
+^^^^^^^^^^^^^
+
+The specification raises UNPACK only for source pixels that a tap of a
+covered, unfilled destination pixel reads. A segment cannot know that,
+because whether a source pixel is read depends on lanes that the vertical
+stage meets much later, and clear rectangles can cut any lane of any quad.
+So we carry the flags down the strip path and decide at the end.
+
+Each horizontal result in the ring has three flags (+Inf, -Inf, NaN), the
+OR of the flags of the source pixels under its horizontal taps. The record
+expander keeps the flags of the last four segments of every band row, 32
+columns like the horizontal stage's windows, and shifts a segment's flags
+in when its record becomes the head, which is before its first plan. A
+plan's lane then takes the flags of window columns ``offset`` to ``offset``
++ N - 1 of its band row, with N the slot's horizontal taps, or 1 for a
+1-tap filter or bypass. Taps with a zero coefficient count too, as in the
+specification. The flags leave the expander with the plan and follow it
+through the coefficient lookup.
+
+The flags do not pass through the horizontal stage. A 16-entry FIFO in
+``afl_rsmp_strip_path`` takes the flags of each plan with ``write`` as it
+enters the stage and hands them out with the stage's beats, one per write
+in the same order. Sixteen is every beat the stage can hold (two in its plan
+skid buffer, twelve in its pipeline and two in its output skid buffer), so
+the FIFO never stalls a plan that the stage would take, and the strip rates
+are unchanged. The ring writes the flags of each lane in the same word as
+its pixels.
+
+The vertical stage reads them with the taps. In the clock that picks the
+tap rows it also ORs the flags of taps 0 to ``span`` of every lane, and the
+next clock raises the OR over the lanes set in ``dest.lanes`` (covered and
+not cleared) and clear in ``dest.fill`` as a one-clock pulse, once per quad
+that is not ``nofetch``. ``afl_rsmp_strip_chk`` asserts that a pulse only
+follows an FP16 quad with such a lane whose flags are set, and
+``afl_rsmp_strip_path_chk`` that every beat finds its flags in the FIFO and
+that the FIFO is never what holds a plan back.
+For example, a NaN in a source row that only a cleared lane's taps reach is
+stored in the ring with that lane's result but never raised, and a NaN
+under an unread tap column of a 2:1 pass never reaches any result's flags.
+
 Records, items and pass order
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -806,7 +853,8 @@ Segment records reach the resampler on the same input as footprint
 requests, in pass order, and the record's top bit (``strip``) sends them to
 the record expander ``afl_rsmp_expand`` instead of the footprint pipeline.
 Both share the input skid buffer. A record that takes a segment passes its
-footprint on to the horizontal stage, and every record becomes plans, one a
+footprint on to the horizontal stage, keeps its FP16 flags in the
+expander (see "FP16 warnings" above), and every record becomes plans, one a
 clock:
 
 =================== ============================================================

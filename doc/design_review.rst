@@ -190,8 +190,8 @@ tests now run with every separable polyphase pass on the strip path.
      - FP16 slot at 2:1 with one tap and a NaN only in an untapped source row, or only under lanes cut by clear rectangles: segments carry no per-pixel liveness, so the strip path would raise UNPACK where the specification does not.
      - medium
      - Keep +Inf, -Inf and NaN flags per horizontal result in the ring (3 bits per sample); the vertical stage raises UNPACK from the tapped rows of covered, unfilled lanes only.
-     - ``strip_fp16_untapped``: Inf and NaN only between the taps, under cleared lanes, under filled lanes, under a diagonal of clear rectangles and outside a sub-frame, with every WARN field compared with the model. It passes on the footprint path and fails with the strip path in the block: six of its ten jobs show UNPACK for values under cleared or filled lanes (known failure).
-     - fails in both builds, listed in the known issues
+     - ``strip_fp16_untapped``: Inf and NaN only between the taps, under cleared lanes, under filled lanes, under a diagonal of clear rectangles and outside a sub-frame, with every WARN field compared with the model. ``tb_afl_resampler`` compares every UNPACK pulse of the vertical stage with its model, with random filled lanes.
+     - passes in both builds (``make test`` and ``make regress``)
    * - 23
      - Four layers at 1:1 with 5 or 10 taps and 256Bx1 lines: a 10-tap tile touches about 492 lines and needs 328 of them resident in a 256-line cache, so at least about 7.4 bytes per pixel are fetched and the rate is capped near 3.25. The strip path reads the same lines as the footprint path and cannot lift this.
      - medium
