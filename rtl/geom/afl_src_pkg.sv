@@ -93,7 +93,7 @@ package afl_src_pkg;
   // lane l from window column offset[l] at phase[l]. band_last marks the
   // band's last record; its last write makes the band's rows readable.
   // cols is the number of the segment's columns inside the pass's source
-  // window (1 to 8), for the FP16 warnings.
+  // window (1 to 8). Only the checkers read it.
   typedef struct packed {
     logic                                    take;
     logic                                    write;
