@@ -23,7 +23,8 @@ module afl_syn_resampler
     input logic [SLOT_W-1:0] tbl_slot,
     input logic tbl_header,
     input logic [TABLE_INDEX_W-1:0] tbl_index,
-    input logic [TABLE_DATA_W-1:0] tbl_data
+    input logic [TABLE_DATA_W-1:0] tbl_data,
+    output afl_fp16_warn_t strip_warn
 );
 
   afl_cfg_if cfg (.clk(clk));
@@ -60,7 +61,8 @@ module afl_syn_resampler
       .comp_in(comp_in),
       .strip_in(strip_in),
       .quad_out(quad_out),
-      .tbl(tbl)
+      .tbl(tbl),
+      .strip_warn(strip_warn)
   );
 
 endmodule

@@ -12,12 +12,14 @@ module afl_syn_strip
     input  logic                           plan_valid,
     output logic                           plan_ready,
     input  strip_plan_t                    plan,
+    input  strip_special_t                 beat_special,
     input  logic                           item_valid,
     output logic                           item_ready,
     input  strip_item_t                    item,
     output logic                           quad_valid,
     input  logic                           quad_ready,
-    output afl_src_quad_t                  quad
+    output afl_src_quad_t                  quad,
+    output afl_fp16_warn_t                 warn
 );
 
   logic beat_valid;
@@ -39,17 +41,19 @@ module afl_syn_strip
   );
 
   afl_rsmp_strip u_strip (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .beat_valid(beat_valid),
-      .beat_ready(beat_ready),
-      .beat      (beat),
-      .item_valid(item_valid),
-      .item_ready(item_ready),
-      .item      (item),
-      .quad_valid(quad_valid),
-      .quad_ready(quad_ready),
-      .quad      (quad)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .beat_valid  (beat_valid),
+      .beat_ready  (beat_ready),
+      .beat        (beat),
+      .beat_special(beat_special),
+      .item_valid  (item_valid),
+      .item_ready  (item_ready),
+      .item        (item),
+      .quad_valid  (quad_valid),
+      .quad_ready  (quad_ready),
+      .quad        (quad),
+      .warn        (warn)
   );
 
 endmodule

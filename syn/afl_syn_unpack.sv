@@ -15,7 +15,8 @@ module afl_syn_unpack
     output logic comp_out_valid,
     input logic comp_out_ready,
     output afl_fp_comp_t comp_out_data,
-    output afl_fp16_warn_t status_warn_unpack
+    output afl_fp16_warn_t status_warn_unpack,
+    input afl_fp16_warn_t strip_warn
 );
 
   afl_cfg_if cfg (.clk(clk));
@@ -42,7 +43,8 @@ module afl_syn_unpack
       .cfg(cfg),
       .fp_in(fp_in),
       .comp_out(comp_out),
-      .status(status)
+      .status(status),
+      .strip_warn(strip_warn)
   );
 
 endmodule
