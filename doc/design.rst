@@ -1627,6 +1627,14 @@ meets the clock with 1 ps to spare on a path of the same kind (coefficient
 of component 0 into the products of component 2), and its netlist figure is
 -306 ps.
 
+Unpack now hands each strip segment pixel's FP16 flags on to the resampler
+(see "FP16 warnings" under "Strip buffer"), 120 bits more in each of the
+four registers that hold a footprint on its way out. ``make
+synth-large-unpack`` at 0973a0c meets the clock with 2 ps to spare (-333 ps
+in the netlist, 77,075 um2 and 68,929 flops). Its latest path is of the same
+kind as before, from ``u_cups.vertical_q`` into a row engine's first
+products, so the flags are not on it.
+
 The input colour unit is timed a little differently. Its LUT banks hold 112
 copies of the flop array ``afl_ram_nr1w``, and built flat its run did not
 finish in the time we had, so its run (and the small build's) keeps that
