@@ -817,9 +817,10 @@ So we carry the flags down the strip path and decide at the end.
 Each horizontal result in the ring has three flags (+Inf, -Inf, NaN), the
 OR of the flags of the source pixels under its horizontal taps. The record
 expander keeps the flags of the last four segments of every band row, 32
-columns like the horizontal stage's windows, and shifts a segment's flags
-in when its record becomes the head, which is before its first plan. A
-plan's lane then takes the flags of window columns ``offset`` to ``offset``
+columns like the horizontal stage's windows. A record that takes a segment
+keeps that segment's flags beside the window while it is the head, so its
+plans see them as the newest eight columns, and they are shifted into the
+window as the head leaves. A plan's lane then takes the flags of window columns ``offset`` to ``offset``
 + N - 1 of its band row, with N the slot's horizontal taps, or 1 for a
 1-tap filter or bypass. Taps with a zero coefficient count too, as in the
 specification. The flags leave the expander with the plan and follow it
@@ -1633,7 +1634,13 @@ four registers that hold a footprint on its way out. ``make
 synth-large-unpack`` at 0973a0c meets the clock with 2 ps to spare (-333 ps
 in the netlist, 77,075 um2 and 68,929 flops). Its latest path is of the same
 kind as before, from ``u_cups.vertical_q`` into a row engine's first
-products, so the flags are not on it.
+products, so the flags are not on it. ``make synth-large-resampler`` at
+a0ef47d missed by 1 ps on a footprint block path (-345 ps in the netlist,
+304,056 um2 and 323,754 flops). Its netlist figure ran from the input skid
+buffer into the expander's flag windows, whose enable then hung on the
+incoming record's ``take``. The head's flags are now kept apart and shifted
+in as the head leaves, so that enable comes from the head register, but the
+resampler has not been synthesized again since.
 
 The input colour unit is timed a little differently. Its LUT banks hold 112
 copies of the flop array ``afl_ram_nr1w``, and built flat its run did not

@@ -121,10 +121,13 @@ module afl_rsmp_expand
 
   assign segment = pixel_q;
 
-  // Specials of every band row's window, shifted as the horizontal stage
-  // shifts its window: once per record that takes a segment, before its
-  // first plan
+  // Specials of every band row's window. The head's own segment is kept
+  // apart and joins the window of its plans; it is shifted into the older
+  // segments only as the head leaves, so the skid buffer's output drives
+  // no window enable.
+  special_row_t [FP_ROWS-1:0] special_head_q;
   special_window_t [FP_ROWS-1:0] special_q;
+  special_window_t [FP_ROWS-1:0] special_window;
   logic [3:0] taps_q;
 
   function automatic logic [3:0] taps(input afl_filter_len_e length);
@@ -139,16 +142,24 @@ module afl_rsmp_expand
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       special_q <= '0;
-    end else if (rec_ready && rec_valid && seg_in.take) begin
-      for (int row = 0; row < FP_ROWS; row++) begin
-        special_q[row] <= {special_ordered[row], special_q[row][STRIP_WINDOW_COLS-1:FP_COLS]};
-      end
+    end else if (rec_ready && head_valid_q && head_q.take) begin
+      special_q <= special_window;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rec_ready && rec_valid) begin
+      special_head_q <= special_ordered;
       taps_q <= seg_in.one ? 4'd1 : taps(cfg.cfg.slot[record.slot].sclr.length_x);
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < FP_ROWS; row++) begin
+      special_window[row] = special_q[row];
+      if (head_q.take) begin
+        special_window[row] = {special_head_q[row], special_q[row][STRIP_WINDOW_COLS-1:FP_COLS]};
+      end
     end
   end
 
@@ -157,10 +168,10 @@ module afl_rsmp_expand
   strip_special_t  special_plan;
 
   always_comb begin
-    special_row = special_q[0];
+    special_row = special_window[0];
     for (int row = 1; row < FP_ROWS; row++) begin
       if (row_q == STRIP_BAND_W'(row)) begin
-        special_row = special_q[row];
+        special_row = special_window[row];
       end
     end
     for (int lane = 0; lane < STRIP_LANES; lane++) begin
