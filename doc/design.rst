@@ -1637,8 +1637,8 @@ kind as before, from ``u_cups.vertical_q`` into a row engine's first
 products, so the flags are not on it. ``make synth-large-resampler`` at
 a0ef47d missed by 1 ps on a footprint block path (-345 ps in the netlist,
 304,056 um2 and 323,754 flops). Its netlist figure ran from the input skid
-buffer into the expander's flag windows, whose enable then hung on the
-incoming record's ``take``. The head's flags are now kept apart and shifted
+buffer into the expander's flag windows, whose enable then depended on
+the incoming record's ``take``. The head's flags are now kept apart and shifted
 in as the head leaves, so that enable comes from the head register, but the
 resampler has not been synthesized again since.
 
