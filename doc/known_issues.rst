@@ -25,12 +25,6 @@ pass now takes the strip path, and the figures below are from
   stay below 3.5.
 * ``perf_strip_down`` (seeds 1 and 2): downscales stay below 85 % of the
   read-bus bound.
-* ``strip_fp16_untapped`` (large build seed 1, small build seed 2) fails
-  once the strip path is in the block: in six of its ten jobs WARN shows
-  UNPACK for Inf and NaN values that only cleared or filled lanes would
-  read, because the strip path flags every special in its walked window
-  (design review row 22). The images match the model. It passed while scale
-  passes took the footprint path.
 
 Targets
 -------
@@ -296,7 +290,8 @@ Not built yet
   start-of-pass cost with 10 taps are in the rate rows, the end of the row
   walk at 4:1 in ``strip_random`` and ``perf_strip_down``, rows that no tap
   reads stay on the footprint path except beside a 10-tap axis, FP16
-  warnings per tap fail as ``strip_fp16_untapped`` shows, and the cache
+  warnings per tap pass in ``strip_fp16_untapped`` and ``strip_fp16_reach``,
+  and the cache
   budget of four 10-tap layers is not measured apart from the rate rows.
 * The resampler's pass-order merge has no mutant row. The fourth draw (M57
   to M66) put rows on the source-row walk, items, request merge and record
@@ -342,9 +337,17 @@ provoked, QUEUE_STATUS.ACTIVE and ABORTING while set, and mesh spacings of
 Netlists
 --------
 
-* The unpack and CUPS unit (550,202 cells) has no equivalence proof. Its
-  run gave no answer in 1,187 s and was stopped by hand, because the shared
-  machine was short of memory.
+* The unpack and CUPS unit at the small build's sizes is proved with its
+  510 ``afl_mul`` places as black boxes, each proved alone first (the unit
+  in 845 s at 4.7 GB, the whole target in 20 minutes, at a53248a). Before
+  the products were moved into ``afl_mul`` its flat proof gave no answer in
+  1,187 s. The large build's unpack unit has not been run with kept
+  multipliers.
+* A proof with kept modules as black boxes runs without hints, because the
+  synthesis stages hold those modules flat.
+* Routed netlists, gate-level runs and layouts of netlists with kept
+  ``afl_mul`` modules have not been tried. For a flat netlist,
+  ``EQUIV_BOXES=`` gives the flat proof.
 * The geometry unit (235,876 cells) is proved only with a memory limit of
   12 GB (``EQUIV_MEMORY_GB=12``), where it peaked at 9.9 GB in 759 s. With
   the default of 6 GB it gives no answer, so ``make equiv-large-geom`` needs
@@ -360,8 +363,9 @@ Netlists
   (``make synth-small-<unit> SYNTH_STAGES=1`` at ad0176f), but no proof was
   run on them.
 * The input colour unit and the small build keep ``afl_ram_nr1w`` as a
-  module of its own in synthesis. A proof of a netlist with kept modules
-  has not been tried.
+  module of its own in synthesis, built once for every copy, and with it
+  ``afl_mul`` is built once per parameter set rather than in place. No
+  proof of either has been run.
 * Eight routed netlists are proved: the read DMA, tile scheduler, chroma
   windows and write DMA of the large build, and the blender, geometry,
   front end and surface cache of the small build. The small output colour
@@ -467,17 +471,20 @@ Weaknesses found by reasoning or review
   because the specification leaves the target undefined.
 * ``strip_phase_sets``, ``strip_plane_edges``, ``strip_boxes``,
   ``strip_mixed_paths``, ``strip_abort_mixed``, ``strip_far_window``,
-  ``strip_yuv_edges``, ``strip_fp16_untapped`` and ``perf_scale_narrow``
+  ``strip_yuv_edges`` and ``perf_scale_narrow``
   were written and run while every scale pass still took the footprint
   path, so they have not yet met the strip path. ``strip_fp16_untapped``
-  places its Inf and NaN values with the model's own tap positions, and it
-  fails when the model sees any of them, so a wrong placement shows as a
-  failure, not as a pass. ``perf_scale_narrow`` has no target, because no
+  and ``strip_fp16_reach`` place their Inf and NaN values with the model's
+  own tap positions, and they fail when the model sees any of them, so a
+  wrong placement shows as a failure, not as a pass. ``perf_scale_narrow``
+  has no target, because no
   rate is stated for 1 and 2 taps below 1:1.
 * ``dv/tests/strip_stall.py`` finds the tag-stage stall share in the run's
   ``log.txt``, which the test runner writes into the run's folder, and it
   takes the first tag-stage ``STALL`` line after each ``STRIP_DOWN`` line.
-* The strip ring keeps 69,120 bits in flops, and each quad's read goes
+* The strip ring keeps 71,712 bits in flops (pixels and their FP16 flags),
+  the record expander adds 600 bits of flag windows, and a 16 x 24-bit FIFO
+  sits beside the horizontal stage. Each quad's read goes
   through ten 12-to-1 selectors of 320 bits in the large build. The
   horizontal stage keeps 12,800 bits of windows and picks every lane's ten
   taps from 32 columns, 80 selectors of 80 bits. Behind the lookup its
