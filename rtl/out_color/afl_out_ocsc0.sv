@@ -18,6 +18,12 @@ module afl_out_ocsc0
     output afl_fp16_warn_t warn
 );
 
+  // The item waits beside the float matrix and takes one more clock for the
+  // handling, which the rest of the output path counts as OCSC0_LATENCY
+  if (MAT_FLOAT_LATENCY + 1 != OCSC0_LATENCY) begin : g_latency_check
+    $error("OCSC0 latency differs from OCSC0_LATENCY");
+  end
+
   // Matrix per lane; a bypassed item leaves with its own values
   afl_drain_t item_q;
   logic enable_q;

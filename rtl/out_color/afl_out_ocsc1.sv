@@ -14,6 +14,10 @@ module afl_out_ocsc1
     output afl_drain_t                                           out_item
 );
 
+  if (MAT_FIXED_LATENCY != OCSC1_LATENCY) begin : g_latency_check
+    $error("OCSC1 latency differs from OCSC1_LATENCY");
+  end
+
   logic [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0] result;
   afl_drain_t item_q;
   logic enable_q;

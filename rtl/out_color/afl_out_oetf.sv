@@ -22,6 +22,11 @@ module afl_out_oetf
     output logic              [PPC-1:0][2:0][afl_color_pkg::CODE_W-1:0] out_code
 );
 
+  // A LUT lane between the threshold stage and the saturation stage
+  if (LUT_LATENCY + 2 != OETF_LATENCY) begin : g_latency_check
+    $error("OETF latency differs from OETF_LATENCY");
+  end
+
   // Stage 1: threshold and widening
   logic [PPC-1:0][2:0][31:0] light_q;
   afl_lut_set_t lut_set_q;
