@@ -1835,6 +1835,29 @@ first stage, the YUV matrix copies and the two tone-map clocks. The largest
 delay line left in flops is the tone map's item pipeline, which carries the
 item's values and region settings through its 42 stages.
 
+A third attempt followed the closure rule to the letter: every multiply of
+the unit wider than 16 x 18 bits became partial products of ``afl_mul``,
+registered before the next stage sums them, the matrices registered their
+inputs once per row, and each lane kept its own copy of the PQ
+normalization. The unit grew by 15 clocks to 141, and every block was
+compared bit for bit with the RTL above on 80,000 random operands with
+their corner values. ``make synth-large-in_color`` then missed by 170 ps on
+the LMS-to-RGB matrix's 101-bit negate (302,214 um2, 337,405 flops), and
+``make synth-small-in_color`` by 36 ps on an ICtCp-to-L'M'S' partial
+product. Two variants did worse. A copy of every matrix operand bit for
+each partial product it feeds, with the negate formed from a prefix OR,
+missed by 170 ps (large) and 164 ps (small) on the fixed-point matrices'
+partial products. Without the copies it missed by 189 and 107 ps. Output
+colour, which shares the matrices and the LUT lane, missed by 183 ps and
+206 ps with those two variants, from its configuration port into the output
+address and hub registers, with about 17 % more flops than at ae49664. The
+large build is the product, and the attempt made both its colour units
+worse, so none of it is in the RTL. At this depth a 12 x 16 or 14 x 16
+partial product from a register fills the period by the timing of the
+whole, and each operand copy adds flops and clock tree. The next step is
+narrower partial products on the paths that lead, with copies only where a
+register feeds more than one row.
+
 Output colour met the clock with 37 ps to spare once the output addresses
 were summed in two 20-bit halves with a registered carry, and its netlist
 figure went from -321 ps to -267 ps. Its latest path was then an OETF lane's
