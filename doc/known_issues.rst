@@ -78,16 +78,18 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
   matrix's inputs into halves timed 32 ps worse and was taken back. The
   netlist figure (-307 ps) is the domain change's leading-one register into
   its FP16 result. Splitting the interpolation's fraction in halves timed
-  33 ps worse and was taken back too.
+  33 ps worse and was taken back too. A third attempt made every multiply
+  wider than 16 x 18 bits registered ``afl_mul`` partial products, which
+  left the large build at -170 ps (the LMS-to-RGB matrix's 101-bit negate),
+  brought the small build's sizes to -36 ps, and took output colour, which
+  shares the matrices, from +54 ps to -183 ps. It is not in the RTL (design
+  notes, "Synthesis"). After three attempts this miss stands at its best
+  figure, -148 ps, with the RTL of ae49664.
 * Synthesis of the input colour unit at the small build's sizes
   (``make synth-small-in_color`` at ad0176f) misses by 75 ps, on the ICtCp
   matrix's products and sums after a register with a fan-out of 54. The
   small output colour, unpack, TNR and resampler units meet (21, 7, 15 and
   24 ps to spare), and their layouts are in the design notes.
-* Output colour's OCSC0 latency is a number in its package that must stay
-  one above the float matrix's latency, which this round raised from 8 to 9
-  clocks. No elaboration check ties the two together; a mismatch shows as a
-  time-out of the output colour unit test.
 * Synthesis: the resampler misses by 4 ps (``make synth-large-resampler``
   at ae49664, run again alone after the machine ran out of memory during
   the set), from a row's dot total in the footprint block into the high
@@ -101,7 +103,8 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
   ae49664, as at 69b81f0). Its netlist figure is -329 ps, from the float
   matrix's input register into its low half products.
 * Synthesis: the small build taken whole misses by 59 ps (``make synth`` at
-  ae49664), by the timing of the whole, in the resampler: a coefficient
+  ae49664; not run again since every dot got its own coefficient register,
+  which removes the kind of path below), by the timing of the whole, in the resampler: a coefficient
   register of one component's dot in the footprint block into the products
   of another component of the same lane. The input colour path that leads
   in that unit's own run does not lead here. The run took 75 minutes of wall
