@@ -1735,6 +1735,13 @@ the incoming record's ``take``. The head's flags are now kept apart and shifted
 in as the head leaves, so that enable comes from the head register, but the
 resampler has not been synthesized again since.
 
+With both changes together (016e52a) ``make synth-large-resampler`` meets
+the clock with 31 ps to spare, at 309,420 um2 (40,728 um2 of it macros),
+331,853 flops and 1,871,940 cells. The latest path is inside one dot of
+the horizontal stage, from its own coefficient register into its products.
+The netlist figure (-310 ps) runs from the item skid buffer into the strip
+path's default coefficient lookup.
+
 The input colour unit is timed a little differently. Its LUT banks hold 112
 copies of the flop array ``afl_ram_nr1w``, and built flat its run did not
 finish in the time we had, so its run (and the small build's) keeps that
@@ -2532,3 +2539,127 @@ module proved. The checker named the difference at the tap input of a
 horizontal multiplier of the same row, nine clocks in. The same flow on the
 tile scheduler, which holds no multiplier, gave the netlist of the table
 above (13,190 cells, 0 ps to spare) and proved it in 9 s.
+
+Releases
+--------
+
+The README gives the figures of the current RTL. This section keeps the
+record of each release: what it did not meet when it was tagged, the steps
+behind it and the commit each last ran on, and how CI was timed.
+
+Release 1.0
+~~~~~~~~~~~
+
+Release 1.0 (tag ``1.0``) has every feature of the requirements in both
+builds where the requirements ask for it, and each feature runs at the top
+level against the reference model. ``dv/tests/README.rst`` maps every
+feature and target of the requirements to its test rows, and the known
+issues list the few that are seen at the top level only through a rate or
+measured only in a unit testbench. No test shows corrupt data or a hang. What the release did not meet was listed in
+the known issues with its best figure:
+
+* rates of the strip-buffer path at 1:1 with 5 and 10 taps, transposed, on
+  NV12 with 10 taps and in downscales, and the TNR rate with NV12 frames
+  (2.847 pixels per clock against 3.5);
+* ``strip_fp16_untapped``: the strip path raises the UNPACK warning for Inf
+  and NaN values that only cleared or filled lanes would read (the images
+  are right);
+* synthesis at 1,666 ps: input colour -148 ps, the resampler -4 ps and the
+  small build whole -59 ps;
+* layout: the small TNR unit misses hold and setup, and unpack, input
+  colour, the resampler and the small build whole are not laid out;
+* equivalence: no answer for output colour and unpack, and no proof run
+  for the resampler, input colour, TNR and the small build whole.
+
+The steps behind the release, with the commit each last ran on:
+
+=============================== ================================== ==============================================
+step                            commit                             result
+=============================== ================================== ==============================================
+``.ci/run``                     f8f3d16 (later commits change      passed, 1,737 s with ``JOBS=5`` on 8 cores; 192
+                                documents only)                    runs of ``make test``, 183 passed, 9 known
+                                                                   failures; 61 mutants: 55 killed, 4 equivalent,
+                                                                   2 waived
+``make regress``                ae49664 (RTL of ad0176f but for    352 runs, 341 passed, 10 known failures, one
+                                the geometry checker's fork        rerun after ffmpeg was installed; the five
+                                assertions)                        newer rows passed alone at ad0176f
+``make synth``                  ae49664                            11 of 13 large-build units meet, small build
+                                                                   whole -59 ps
+``make pnr-<build>-<unit>``     ae49664 and ad0176f                10 runs, 9 meet both corners
+``make gate``                   cc13ce3 (RTL of ae49664)           ``reset_known`` and ``blit_row`` passed
+``make equiv-<build>-<unit>``   ae49664 and ad0176f                8 synthesized and 8 routed unit netlists
+                                                                   proved
+=============================== ================================== ==============================================
+
+CI time of release 1.0
+~~~~~~~~~~~~~~~~~~~~~~
+
+CI must finish within 30 minutes on 8 cores and within 100 minutes with
+``JOBS=2``. In release 1.0 both budgets were met. They were measured from fresh clones with ``env HOME= .ci/run``
+at the same time on one 8-core machine. The run with 8 jobs (5f80f05, whose RTL,
+tests and scripts are those of this landing; later commits change documents
+and the layout and equivalence settings only) was kept on six of the cores, and the run with
+``JOBS=2`` (a89c1b8, the same RTL with three top-level rows fewer) on the
+other two, so neither shared a core with the other:
+
+================= ===================== ===================== ==============================================
+target            8 jobs on 6 cores     ``JOBS=2`` on 2 cores what ran (8-job run)
+================= ===================== ===================== ==============================================
+``make lint``     40 s (63 s CPU)       43 s (69 s CPU)       both builds and the mutant table's lines
+``make test``     1,055 s (6,136 s CPU) 2,759 s (5,481 s CPU) 192 runs: 183 passed, 9 known failures
+``make elab``     4 s (4 s CPU)         3 s (4 s CPU)         both builds
+``make coverage`` 390 s (1,723 s CPU)   896 s (1,785 s CPU)   both builds, every cover point bin hit
+``make formal``   34 s (128 s CPU)      64 s (125 s CPU)      the ten tasks, every one passed
+``make mutants``  262 s (1,137 s CPU)   620 s (1,225 s CPU)   61 rows: 55 killed, 4 proved equivalent, 2
+                                                              waived
+whole run         1,785 s (9,191 s CPU) 4,385 s (8,689 s CPU)
+================= ===================== ===================== ==============================================
+
+Most of the time goes to ``make test``, and there to the rate rows, which
+keep the requirements' 512x256 frames. These choices keep the rest short:
+
+* ``make test`` runs 192 of the 364 runs of the test lists: every unit
+  testbench, every rate and accuracy row, and at least one row of each
+  feature, error case and reset case (``dv/tests/README.rst``). Rows that
+  another CI row already covers carry ``regress`` (``doc/known_issues.rst``
+  lists what runs only there).
+* The simulator runs each row on one thread. Its own threads cost about a
+  third more processor time for the same wall clock while the runner kept
+  every core busy (``perf_4layer``: 114 s against 85 s at a load average of
+  20).
+* Runs start longest first, by ``dv/test_times.txt``, so that the last
+  minutes of a target are not spent on one long row.
+* Verilator builds each model once and runs every row of it on that binary:
+  one model per unit testbench in ``make test`` and one per build in
+  ``make coverage``. The simulator compiles each row again, which takes
+  about 2 s of processor time for the whole top, because its batch mode
+  reports rows only at the end (``dv/README.rst``).
+* The coverage models are compiled at ``-O1``, which runs the rows about
+  eight times as fast as ``-O0`` for twice the compile time, and a model's
+  rows start as soon as it is built.
+* ``make lint`` runs its two Verilator and two slang checks in parallel.
+  Before, the four ran one after another, and in the last CI run before
+  these changes 57 s of processor time took 381 s: on this machine the
+  kernel shares the processor out by session, and the lints, all in the
+  session of ``make``, got a small part of one core. Test rows, formal
+  tasks and mutant proofs each run in a session of their own.
+* The mutant proofs start first and share the jobs. M39's proof is a single
+  partition and runs on one core for about seven minutes, which bounds
+  ``make mutants`` on 8 cores.
+
+``make regress`` ran all 352 runs of the test lists on the product RTL of
+this landing (ae49664) in 4,448 s of wall clock with 8 jobs (21,134 s of
+processor time), beside synthesis and layout runs: 341 passed, 10 were
+known failures (the seven strip rate rows, ``strip_fp16_untapped`` in both
+builds and ``tnr_perf_nv12``), and ``yuv_perf_4layer`` failed because
+ffmpeg, which its model calls, was not yet installed on the machine when it
+ran. Run again once ffmpeg was in place, it passed (3.814 and 3.934). Seven
+rows were added after that run: four ``make regress`` rows for coverage
+(``unpack_widen_saturate`` in both builds, ``scale_conv`` and ``scale_fp16``
+in the small build), each passed when run alone, and three ``make test`` rows
+for the netlist checks (``reset_known`` and ``blit_row``), which passed in the
+CI run above. The geometry checker's fork assertions were also added after
+it; the geometry unit testbenches, nine top-level strip, abort and reset rows
+and that CI run's ``make test`` passed with them. Five ``make regress``
+rows of the tests ``config_reserved``, ``queue_status`` and
+``warp_mesh_wide`` came later and passed when run alone at ad0176f.

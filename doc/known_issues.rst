@@ -90,15 +90,15 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
   matrix's products and sums after a register with a fan-out of 54. The
   small output colour, unpack, TNR and resampler units meet (21, 7, 15 and
   24 ps to spare), and their layouts are in the design notes.
-* Synthesis: the resampler misses by 4 ps (``make synth-large-resampler``
-  at ae49664, run again alone after the machine ran out of memory during
-  the set), from a row's dot total in the footprint block into the high
-  half of the block's pair sum (``total_q`` into ``pair_high_7``). It met
-  the clock with 1 ps to spare at c4b4eb4, before every separable filter
-  went onto the strip path. Its netlist figure (-303 ps) is a coefficient
-  register of one component's dot in the strip path's horizontal stage
-  into the products of another component. The strip path alone meets the
-  clock with 1 ps to spare (``make synth-large-strip``).
+* The resampler now meets the clock with 31 ps to spare
+  (``make synth-large-resampler`` at 016e52a, 309,420 um2 and 331,853
+  flops), after the footprint block's row totals went into carry-save form
+  ahead of the block sum and every dot got its own coefficient register. It
+  missed by 4 ps at ae49664. Its netlist figure (-310 ps) runs from the item
+  skid buffer into the strip path's default coefficient lookup, a
+  high-fan-out select left to layout repair. At the small build's sizes the
+  resampler met with 15 ps to spare before the strip path's FP16 flags were
+  added, and has not been run since.
 * Output colour meets the clock with 54 ps to spare (``make synth`` at
   ae49664, as at 69b81f0). Its netlist figure is -329 ps, from the float
   matrix's input register into its low half products.
