@@ -58,8 +58,12 @@ lint-slang-%: | build
 test: | build
 	$(PYTHON) dv/run_tests.py '$(TESTS)'
 
+# Every row of the test lists, then the mutant proofs that CI leaves out. Both
+# run even if the first fails
 regress: | build
-	$(PYTHON) dv/run_tests.py --regress '$(TESTS)'
+	@status=0; $(PYTHON) dv/run_tests.py --regress '$(TESTS)' || status=1; \
+	  $(if $(TESTS),,$(PYTHON) dv/mutants/run.py --regress "$$(sed -n 's/^\(M[0-9]*\) .*/^\1$$/p' dv/mutants/regress.txt | paste -sd'|')" || status=1;) \
+	  exit $$status
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -18,20 +18,23 @@ import run_tests  # noqa: E402
 # The recorded times come from runs on machines under various loads, so they
 # give the order and packing of a target but not its seconds. Each target's
 # schedule is therefore scaled to the last CI run that measured it. With 8 jobs
-# that is a run from a fresh clone on an idle 8-core machine, on the rows of
-# 727721f (test command 2,215 s, make test 1,276 s). It gave no figure for the
-# other targets, so the 939 s they took together are shared out as in the
-# 6-core run of 5f80f05 (lint 40 s, elab 4 s, coverage 390 s, formal 34 s,
-# mutants 262 s). With JOBS=2 it is the run of a89c1b8 on two cores of its
-# own (lint 43 s, make test 2,759 s, elab 3 s, coverage 896 s, formal 64 s,
-# mutants 620 s), whose rows were those of 727721f but for three short ones
+# that is the run of c2774a8 from a fresh clone on an 8-core machine, which ran
+# one synthesis job beside its first seven minutes (lint 50 s, make test 958 s,
+# elab 6 s, coverage 472 s, formal 54 s, mutants 326 s, with the proofs of
+# dv/mutants/regress.txt still in make mutants and set by the longest of them).
+# Mutant rows count at their own wall clock in that run (dv/mutants/row_times.txt),
+# unscaled, because a killed mutant's test stops at its first error and its
+# test's recorded time would overstate it. With JOBS=2 it is
+# the run of a89c1b8 on two cores of its own (lint 43 s, make test 2,759 s,
+# elab 3 s, coverage 896 s, formal 64 s, mutants 620 s), whose rows were those
+# of 727721f but for three short ones
 SCALE = {
-    8: dict(lint=1.0, test=0.704, elab=1.0, coverage=1.0, formal=0.48, mutants=1.60),
-    2: dict(lint=1.0, test=0.380, elab=1.0, coverage=1.0, formal=0.39, mutants=0.61),
+    8: dict(lint=1.0, test=0.929, elab=1.0, coverage=0.94, formal=0.59, mutants=1.0),
+    2: dict(lint=1.0, test=0.380, elab=1.0, coverage=1.0, formal=0.39, mutants=1.0),
 }
 
 # Lint and elab check whole builds and have no rows to schedule
-FIXED = {8: dict(lint=51, elab=5), 2: dict(lint=43, elab=3)}
+FIXED = {8: dict(lint=50, elab=6), 2: dict(lint=43, elab=3)}
 
 # The two top-level coverage models take this long before their rows can
 # run: what the measured runs left after the rows' share
@@ -129,12 +132,24 @@ def mutant_tasks(jobs, missing):
     proofs = mutant_run.proof_times()
     times = run_tests.expected_times()
     units = mutant_run.enabled_units()
-    rows = [row for row in mutant_run.rows() if row["path"].split("/")[1] in units]
+    later = mutant_run.regress_rows()
+    rows = [row for row in mutant_run.rows() if row["path"].split("/")[1] in units and row["id"] not in later]
     configs = [r["id"] for r in rows if os.path.isfile(os.path.join(HERE, "mutants", "equiv", r["id"] + ".eqy"))]
     # The proofs share the jobs, each solving that many partitions or solver runs at once
     share = max(1, jobs // max(1, min(jobs, len(configs))))
+    measured = {}
+    with open(os.path.join(HERE, "mutants", "row_times.txt")) as table:
+        for line in table:
+            if line.strip() and not line.startswith("#"):
+                ident, seconds = line.split()[:2]
+                measured[ident] = float(seconds)
     tasks = []
     for row in rows:
+        # A row timed in a CI run counts at that time, proof or test
+        if row["id"] in measured:
+            seconds = measured[row["id"]]
+            tasks.append(dict(id=row["id"], order=proofs.get(row["id"], seconds), seconds=seconds))
+            continue
         if row["id"] in configs:
             if row["id"] not in proofs:
                 missing.append("proof " + row["id"])

@@ -6,8 +6,10 @@ testbench's cycle watchdog). A copy that does not build, a wall-clock time-out o
 run stopped at the log limit is not a kill, and a row whose recorded line no longer
 holds its old text fails until the table is mended. A row with dv/mutants/equiv/ID.eqy is instead proved equivalent by eqy,
 and a row listed in dv/mutants/waived.txt may survive. Rows of units not listed in
-dv/mutants/units.txt are skipped and said so. Usage: run.py [ROW_REGEX], or run.py --lines
-to check only that every row's recorded line still holds its old text (part of make lint).
+dv/mutants/units.txt are skipped and said so, and the proofs of rows listed in
+dv/mutants/regress.txt run only with --regress (make regress). Usage: run.py [--regress]
+[ROW_REGEX], or run.py --lines to check only that every row's recorded line still holds its
+old text (part of make lint).
 """
 
 import concurrent.futures as cf
@@ -176,18 +178,36 @@ def check_lines():
     sys.exit(1 if bad else 0)
 
 
+def regress_rows():
+    """Ids of dv/mutants/regress.txt, whose proofs run only with --regress."""
+    path = os.path.join(ROOT, "dv", "mutants", "regress.txt")
+    ids = set()
+    with open(path) as table:
+        for line in table:
+            if line.strip() and not line.startswith("#"):
+                ids.add(line.split()[0])
+    return ids
+
+
 def main():
     if sys.argv[1:] == ["--lines"]:
         check_lines()
     for name in ("SIM_CMD", "VERILATOR_CMD"):
         if not os.environ.get(name):
             sys.exit("mutants: %s is not set (run through make)" % name)
-    pattern = re.compile(sys.argv[1]) if len(sys.argv) > 1 else None
+    args = sys.argv[1:]
+    regress = "--regress" in args
+    args = [arg for arg in args if arg != "--regress"]
+    pattern = re.compile(args[0]) if args and args[0] else None
     units = enabled_units()
-    todo, skipped = [], []
+    later = regress_rows()
+    todo, skipped, deferred = [], [], []
     for row in rows():
         unit = row["path"].split("/")[1]
         if pattern and not pattern.search(row["id"]):
+            continue
+        if row["id"] in later and not regress:
+            deferred.append(row)
             continue
         (todo if unit in units else skipped).append(row)
     os.makedirs(OUT, exist_ok=True)
@@ -218,6 +238,8 @@ def main():
                                                   verdict, seconds), flush=True)
     for row in skipped:
         print("%s skipped: unit not yet in the mutant runs" % row["id"])
+    for row in deferred:
+        print("%s not run here: its proof runs in make regress (dv/mutants/regress.txt)" % row["id"])
     waived = waived_rows()
     killed = [r for r, v in results if v == "KILLED"]
     proved = [r for r, v in results if v == "EQUIVALENT"]
@@ -225,8 +247,8 @@ def main():
     failed = [r for r, v in results if v not in ("KILLED", "EQUIVALENT") and r not in kept]
     for row in kept:
         print("%s survived as waived in waived.txt" % row["id"])
-    print("%d run, %d killed, %d proved equivalent, %d waived, %d failed, %d skipped" % (
-        len(results), len(killed), len(proved), len(kept), len(failed), len(skipped)))
+    print("%d run, %d killed, %d proved equivalent, %d waived, %d failed, %d skipped, %d left to make regress" % (
+        len(results), len(killed), len(proved), len(kept), len(failed), len(skipped), len(deferred)))
     sys.exit(1 if failed else 0)
 
 
