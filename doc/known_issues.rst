@@ -58,7 +58,7 @@ TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.75 in its unit t
 lines of the shipped RTL, each build             >= 90 %      large 97.1 %, small 97.3 %, see below            ``make coverage``
 branches of the shipped RTL, each build          >= 90 %      large 94.7 %, small 94.9 %, see below            ``make coverage``
 cover point bins hit or listed                   every bin    249 of 249 hit (see below)                       ``make coverage``
-coverage run time on 8 cores                     about 8 min  390 s (6 cores, beside a two-core CI run)        ``make coverage``
+coverage run time on 8 cores                     about 8 min  472 s (in the CI run of c2774a8)                 ``make coverage``
 600 MHz, unit by unit (synthesis estimate)       >= 0 ps      11 of 13 units, small build whole -59 ps (see    ``make synth`` at ae49664
                                                               below)
 layout at 1,666 ps, WC and BC, routed, no DRC    every run    9 of 10 runs; TNR misses hold and setup;         ``make pnr-large-<unit>``, ``make pnr-small-<unit>``
@@ -607,12 +607,23 @@ Weaknesses found by reasoning or review
   tap always has a zero coefficient, so no test sees it. That rests on the
   plans keeping every tap of a result inside the window, which no checker
   asserts yet. No mutant row can be waived after it.
-* CI time: the 8-job ``.ci/run`` of this landing (5f80f05) took 1,785 s on
-  six cores, within the 30 minutes set for 8 cores, and a ``JOBS=2`` run
-  (a89c1b8) on the other two cores took 4,385 s (73 minutes) against 100 minutes.
-  Both ran at once on one machine, each on cores of its own, so the figures
-  hold only for a machine as fast as this one. README's CI time section has
-  the figures per target.
+* CI time: ``.ci/run`` from a fresh clone of c2774a8 with an empty HOME on
+  8 cores took 1,881 s (test command 1,866 s), 81 s over the 30 minutes,
+  beside one synthesis job during the first seven minutes of ``make test``.
+  Every target passed (per-target times in ``dv/README.rst``). The mutant
+  proofs of M39, M47 and M55 have since moved to ``make regress``, and
+  ``dv/ci_budget.py`` then gives 1,677 s with 8 jobs and 3,074 s with
+  ``JOBS=2``. Neither figure has been measured by a CI run, and the two-job
+  one rests on a run of an older row set. The earlier runs at 727721f took
+  2,239 s on an idle 8-core machine.
+* To fit CI's time these rows run only in ``make regress``, each feature
+  keeping a CI row (``dv/tests/README.rst``): the known-failing rate rows,
+  ``perf_warp``, ``perf_warp_yuv``, ``perf_tap10``, ``perf_scale_narrow``,
+  ``perf_shapes``, ``color_curves_4layer`` and ``tnr_perf`` (whose targets'
+  figures now come from ``make regress``), and ``strip_random``,
+  ``strip_phase_sets``, ``strip_plane_edges``, ``strip_boxes``,
+  ``strip_fp16``, ``strip_yuv_edges``, ``strip_mixed_paths`` and
+  ``tnr_output_color``.
 * ``reset_traffic`` (large build) hits the cover point bin
   ``cg_moment.moment_x_traffic.reset_x_reads_and_writes``, a reset while
   reads and writes are both outstanding, in every ``make coverage`` run since
