@@ -2140,6 +2140,14 @@ resampler       1,835,948   1,097,357   no
 small build                 3,748,446   no
 =============== =========== =========== =====================================
 
+The small build's sizes do not serve the TNR unit. The small build has no
+TNR, so behind its wrapper with the small build's file list the unit's
+enable is a constant 0, and synthesis removes the tile opening and the
+tap's data path (the tap data, ``job_active`` and the fence input reach no
+cell). The small TNR row above, and its layout below, therefore time a
+partly empty unit. The TNR must be laid out at the large build's sizes,
+which has not been tried yet.
+
 Memory sets what this machine (23 GB, shared) can lay out. The small TNR
 peaked at 8.6 GB in its clock tree stage for 623,759 cells, and the runs
 above took 13 to 19 KB per synthesized cell at their peak. The small input
