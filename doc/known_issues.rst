@@ -281,6 +281,15 @@ The runs are listed in the layout section of the design notes.
   empty cells, and no DRC or LVS deck was run on it.
 * The layout netlist has fewer ports than the synthesis netlist, because the
   floorplan hook removes the ports that reach no cell.
+* The layout constraints give each input its delay from the ideal clock
+  edge, while after the clock tree the capturing flops see the propagated
+  clock. An input path therefore gains the tree's insertion delay (about
+  300 to 490 ps) in setup and loses it in hold. In the chip the flop that
+  drives the input sits on the same tree, so setup of input cones is
+  judged too kindly and hold too strictly. We found this by reasoning and
+  have not measured it. The TNR unit now registers its inputs at its edge,
+  which takes its cones off such paths; the other units keep logic behind
+  some inputs.
 * Every unit is laid out alone, with its ports timed against a fifth of the
   period. No layout joins the units, so the wires between them and the
   clock tree across the block are not timed.
