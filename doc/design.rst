@@ -1260,8 +1260,7 @@ for everything in flight.
 =================== ============================================================
 module              job
 =================== ============================================================
-``afl_tnr``         edge registers, tile opening, slot table, fence count, idle
-                    status
+``afl_tnr``         tile opening, slot table, fence count, idle status
 ``afl_tnr_fetch``   row ranges and first addresses of a tile, apron gate,
                     previous-frame chroma reads on the apron's client
 ``afl_tnr_rd_rows`` one reader: bursts of up to eight words that never
@@ -1433,59 +1432,6 @@ is reused two tile rows later, the intake also holds a tile's apron writes
 until the walk of the previous tile has begun, which means every earlier
 apron read has returned. This only matters for images one tile wide.
 
-Registers at the edge
-~~~~~~~~~~~~~~~~~~~~~
-
-Everything that enters TNR from another unit is registered before any of
-its logic reads it. The job settings (the TNR section of the descriptor, the
-image size, the OETF enable, the TNR source and the stochastic rounding
-seed) load into edge registers on every clock, and ``job_start`` and
-``job_active`` go through one register each. The unit's clear is the
-registered start, so in the first clock of a job the settings are exactly
-the new job's, as they were at the port, and back-to-back jobs, abort and
-reset see the same sequence as before, one clock later. The bound checker
-asserts that the registered settings hold still from the registered start
-to the end of the job.
-
-The read clients' responses (valid, data, tag, last and error) are
-registered as well, and requests leave through a skid buffer, so a ready
-from the read DMA only reaches the buffer's control. The TNR and alpha
-segments leave through skid buffers too, and the TNR client's fence
-completions are registered. The tap already entered through the intake's
-skid buffer. Each stage adds a clock of latency, and the rates hardly
-move: the unit testbench still gives 3.59 and 3.75 pixels per clock,
-``tnr_perf`` 2.063 (2.037 before) and ``tnr_perf_nv12`` 2.830 (2.847
-before).
-
-We do this for layout. In the unit's own layout every input has an early
-delay of 20 ps, while the clock reaches the TNR registers about 490 ps
-late at WC, so every short path from an input needs nearly that much hold
-delay. With the settings going straight into the row address products and
-the bilateral weights, the hold buffers landed in cones whose register
-paths had only a few picoseconds of setup, and repairing hold broke setup.
-Now an input ends at a register after at most a multiplexer or a
-handshake gate. Such a path has the whole period for setup, so hold repair
-pads only input-to-register paths and leaves the arithmetic alone.
-
-Synthesized at the small build's sizes (``make synth-small-tnr
-SYNTH_STAGES=1`` at 3a8d5ab), the unit meets the clock by the estimate with
-6 ps to spare, with 622,411 cells (623,759 before), 86,484 flops and
-117,951 um2. Its netlist reads 2,081 configuration bits, and each of them
-drives the D pin of one register and nothing else. Six input bits reach
-more than one register: the three read readys (100 or 101 registers each,
-the skid buffers' data enables), the two write readys (649 each) and the
-tap's valid (3). Note that the small build has no TNR, so its TNR enable is
-a constant 0 there. Synthesis then removes the tile opening and, behind
-it, the tap's data and the fence count, so those inputs and ``job_active``
-have no load in this netlist, while the window, walk and core remain.
-
-Each lane of the core keeps its own copy of the bilateral enables, domain
-coefficients and range shifts. A chroma domain coefficient weights up to
-eight taps in each of eight filters (two channels in four lanes), 64
-multiplier inputs, more than one register should drive. The copies trail
-the edge registers by one clock. That is safe because no quad reaches the
-core in the clock of a job start, which the checker also asserts.
-
 Abort, errors and idle
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1493,8 +1439,7 @@ TNR does not look at ``stop``. Started tiles still reach it, it processes
 them, and the write DMA drops what it cannot issue. A tile opened ahead of
 the last one delivered fetches and is then left in its slot. TNR reports
 idle when every received tile has been walked, the pipeline and writer are
-empty, no read is outstanding and the edge registers and skid buffers hold
-nothing, and the registered ``job_start`` clears its counters.
+empty and no read is outstanding, and ``job_start`` clears its counters.
 
 Rate
 ~~~~
@@ -2260,10 +2205,8 @@ chip, the flops that drive these inputs sit on the same clock tree, so the
 hold that the unit needs is set by the skew between the two ends, not by
 the insertion delay. Constraints that give the inputs the launching
 clock's latency, or registers where the configuration enters the unit,
-would remove most of these paths. Neither was tried in these runs, because
-both change what the other routed units were measured with. The RTL has
-since taken the second way (TNR, "Registers at the edge"), and the unit has
-not been laid out again.
+would remove most of these paths. Neither was tried, because both change
+what the other routed units were measured with.
 
 Verification
 ------------
