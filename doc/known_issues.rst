@@ -8,8 +8,8 @@ reported by ``make test`` and ``make regress`` but do not fail them.
 Failing tests
 -------------
 
-``tnr_perf_nv12`` fails: it gives 2.830 pixels per clock against 3.5
-(2.847 before the TNR unit registered its inputs at its edge), although at its 6.337 bytes read per pixel the read bus would allow 3.787.
+``tnr_perf_nv12`` fails: it gives 2.847 pixels per clock against 3.5,
+although at its 6.337 bytes read per pixel the read bus would allow 3.787.
 Its TNR frame, alpha and apron match the model.
 
 The rate rows of the strip-buffer path fail. Every separable polyphase
@@ -53,8 +53,8 @@ one layer, 10 taps, 2:1 / 4:1 / 2:1 in x         >= 85 % of   0.892 / 0.269 / 2.
                                                  the bound    69.6 % of the same bounds
 tag-stage stall share of those downscales        reported     5 taps: 0.0 / 0.0 / 0.0 %; 10 taps: 2.2 /        ``make test`` (perf_strip_down)
                                                               0.0 / 10.4 %
-TNR at 1:1, keeping up with the drain            4 px/clk     3.59 in its unit testbench, 2.063 at the top     ``make regress`` (tb_afl_tnr, tnr_perf)
-TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.75 in its unit testbench, 2.830 at the top     ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
+TNR at 1:1, keeping up with the drain            4 px/clk     3.59 in its unit testbench, 2.037 at the top     ``make regress`` (tb_afl_tnr, tnr_perf)
+TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.75 in its unit testbench, 2.847 at the top     ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
 lines of the shipped RTL, each build             >= 90 %      large 97.1 %, small 97.3 %, see below            ``make coverage``
 branches of the shipped RTL, each build          >= 90 %      large 94.7 %, small 94.9 %, see below            ``make coverage``
 cover point bins hit or listed                   every bin    249 of 249 hit (see below)                       ``make coverage``
@@ -197,8 +197,8 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
   passes, so the shares above were read from the ``STALL`` lines of the
   failing runs' logs. On the footprint path the tag stage waits only for
   latency FIFO room, never for a free way.
-* TNR at the top level is bound by the read bus: ``tnr_perf`` gives 2.063
-  pixels per clock (2.037 before the unit registered its inputs) and reads 11.246 bytes a pixel (source 4, previous frame
+* TNR at the top level is bound by the read bus: ``tnr_perf`` gives 2.037
+  pixels per clock and reads 11.246 bytes a pixel (source 4, previous frame
   4.4, previous alpha 2.1, apron 0.9), and at 24 bytes a clock (a quarter of
   the R beats withheld) the read bus allows 2.134, which the test prints
   beside its rate. The R channel is busy on 97 % of the clocks. Source fills
@@ -208,7 +208,7 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
   200-cycle reads, a quarter of R beats withheld) reaches 2.84 pixels per
   clock at the top, after two attempts (2.81 with four apron tags, 2.84
   with eight) in a copy of ``tnr_perf`` run by hand, and ``tnr_perf_nv12``
-  gives 2.847 at ae49664 and 2.830 with the registered TNR inputs. A pixel reads
+  gives 2.847 at ae49664. A pixel reads
   6.34 bytes (830,560 bytes in 6,736 bursts), so the bus alone would allow
   about 3.8. The bursts average 123 bytes, because the previous frame's
   luma, chroma and alpha rows of a tile are 64, 96 and 128 bytes, and with
@@ -239,11 +239,19 @@ The runs are listed in the layout section of the design notes.
   complete run (the second attempt) gives WC setup -95.1 ps, WC hold
   -161.8 ps, BC setup 651.2 ps and BC hold -127.5 ps. Nearly every failing
   hold end starts at a configuration input, whose early delay of 20 ps is
-  set against a clock tree of about 490 ps at WC. The unit now registers
-  every input where it enters (design notes, "TNR", "Registers at the
-  edge"): each of the 2,081 configuration bits with a load drives one flop
-  and nothing else (``make synth-small-tnr``, +6 ps, 622,411 cells). It has
-  not been laid out again.
+  set against a clock tree of about 490 ps at WC. We registered every
+  input where it enters the unit (settings and job controls delayed
+  together, read responses registered, requests and segments through skid
+  buffers). The TNR rows passed with it (``tnr_perf`` 2.063,
+  ``tnr_perf_nv12`` 2.830), each of the 2,081 configuration bits with a load
+  then drove one flop and nothing else, and ``make synth-small-tnr`` met the
+  clock with 6 ps to spare. But ``out_write_weights`` (large build, seed 2),
+  which passed before, then failed its grant check: after an AW stall the
+  output client took 8 bursts in a row at weight 1. The arbiter's bound
+  checker, which sees the requests, stayed silent, so the test's assumption
+  that every client has a burst ready after a stall probably broke, but we
+  did not show it, and the change is not in the RTL. It has not been laid
+  out.
 * The small TNR layout times a partly empty unit. The small build has no
   TNR, so in ``make synth-small-tnr`` the unit's enable is a constant 0 and
   synthesis removes the tile opening and the tap's data path (the tap data,
