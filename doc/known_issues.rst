@@ -295,9 +295,8 @@ The runs are listed in the layout section of the design notes.
   300 to 490 ps) in setup and loses it in hold. In the chip the flop that
   drives the input sits on the same tree, so setup of input cones is
   judged too kindly and hold too strictly. We found this by reasoning and
-  have not measured it. The TNR unit now registers its inputs at its edge,
-  which takes its cones off such paths; the other units keep logic behind
-  some inputs.
+  have not measured it. Units that keep logic behind an input, such as the
+  TNR unit's row address cones, are the ones affected.
 * Every unit is laid out alone, with its ports timed against a fifth of the
   period. No layout joins the units, so the wires between them and the
   clock tree across the block are not timed.
