@@ -13,14 +13,15 @@ although at its 6.337 bytes read per pixel the read bus would allow 3.787.
 Its TNR frame, alpha and apron match the model.
 
 The rate rows of the strip-buffer path fail. Every separable polyphase
-pass now takes the strip path, and the figures below are from
-``make regress`` at ae49664, the second attempt at these rates.
+pass now takes the strip path. The figures below are from the ``make
+regress`` of this landing's RTL but for the TNR unit's edge registers, which
+these rows do not use. The second attempt at these rates was the last.
 
 * ``perf_strip_4layer`` (seeds 1 and 2, 5 and 10 taps): four layers with
-  filters on stay below 3.5 pixel-layers per clock at 1:1 (3.028 with 5
-  taps, 1.695 with 10). At 1.5x up both meet (3.781 and 3.506).
+  filters on stay below 3.5 pixel-layers per clock at 1:1 (3.049 with 5
+  taps, 1.695 with 10). At 1.5x up both meet (3.779 and 3.510).
 * ``perf_strip_transpose`` (seeds 1 and 2): transposed passes stay below
-  3.5 (2.000 and 2.857 with 5 taps, 1.422 and 2.554 with 10).
+  3.5 (1.992 and 2.869 with 5 taps, 1.422 and 2.566 with 10).
 * ``perf_strip_yuv`` (seed 1): four NV12 layers with 10-tap luma filters
   stay below 3.5.
 * ``perf_strip_down`` (seeds 1 and 2): downscales stay below 85 % of the
@@ -32,31 +33,31 @@ Targets
 ================================================ ============ ================================================ ==========================================
 target                                           required     measured                                         make target
 ================================================ ============ ================================================ ==========================================
-four ARGB8 layers at 1:1, 512x256                >= 3.5       3.739 pixel-layers per clock                     ``make test`` (perf_4layer)
-four ARGB8 layers upscaled 1.5x with 5 taps      >= 3.5       3.804 pixel-layers per clock                     ``make test`` (perf_scale)
-four NV12 layers at 1:1 / 2x upscale, 2 taps     >= 3.5       3.814 / 3.934 pixel-layers per clock             ``make test`` (yuv_perf_4layer)
-four tone-mapped layers with their own curves    >= 3.5       3.523 pixel-layers per clock                     ``make test`` (color_curves_4layer)
-one ARGB8 layer per line shape                   >= 3.5       3.540 or more with every shape                   ``make test`` (perf_shapes)
+four ARGB8 layers at 1:1, 512x256                >= 3.5       3.731 pixel-layers per clock                     ``make test`` (perf_4layer)
+four ARGB8 layers upscaled 1.5x with 5 taps      >= 3.5       3.799 pixel-layers per clock                     ``make test`` (perf_scale)
+four NV12 layers at 1:1 / 2x upscale, 2 taps     >= 3.5       3.784 / 3.927 pixel-layers per clock             ``make test`` (yuv_perf_4layer)
+four tone-mapped layers with their own curves    >= 3.5       3.536 pixel-layers per clock                     ``make regress`` (color_curves_4layer)
+one ARGB8 layer per line shape                   >= 3.5       3.540 or more with every shape (at ae49664)      ``make regress`` (perf_shapes)
 accuracy, 10-bit codes within 1 / 2 codes        99.9 / 99.99 100.0000 % / 100.0000 % of 307,200 codes         ``make test`` (color_accuracy)
 geometry, positions within 1/64 pixel            99.9 %       100.000 % perspective, affine and mesh           ``make test`` (tb_afl_geom_warp)
-scale rate, 1:1 down to 2:1, any tap count       4 px/clk     5 taps at 2:1: 1.279; 10 taps: 2.713 at 1:1,     ``make test`` (perf_scale, perf_tap10)
+scale rate, 1:1 down to 2:1, any tap count       4 px/clk     5 taps at 2:1: 1.285; 10 taps: 2.713 at 1:1,     ``make test`` (perf_scale), ``make regress`` (perf_tap10, at ae49664)
                                                               0.903 at 2:1
-scale rate at 4:1                                >= 2 px/clk  5 taps: 0.302; 10 taps: 0.268                    ``make test`` (perf_scale, perf_tap10)
-four ARGB8 layers, 5 taps, 1:1 / 1.5x up         >= 3.5       3.028 / 3.781 pixel-layers per clock             ``make test`` (perf_strip_4layer)
-the same with 10 taps                            >= 3.5       1.695 / 3.506                                    ``make test`` (perf_strip_4layer)
-the same transposed, 5 / 10 taps at 1:1          >= 3.5       2.000 / 1.422                                    ``make test`` (perf_strip_transpose)
-the same transposed, 5 / 10 taps at 1.5x up      >= 3.5       2.857 / 2.554                                    ``make test`` (perf_strip_transpose)
-four NV12 layers, 10 taps, 1:1 / 1.5x up         >= 3.5       2.596 / 3.434                                    ``make test`` (perf_strip_yuv)
-one layer, 5 taps, 2:1 / 4:1 / 2:1 in x          >= 85 % of   1.274 / 0.303 / 2.260 pixels per clock against   ``make test`` (perf_strip_down)
-                                                 the bound    1.500 / 0.375 / 3.000 (84.9 / 80.8 / 75.3 %)
-one layer, 10 taps, 2:1 / 4:1 / 2:1 in x         >= 85 % of   0.892 / 0.269 / 2.088, that is 59.5 / 71.8 /     ``make test`` (perf_strip_down)
-                                                 the bound    69.6 % of the same bounds
-tag-stage stall share of those downscales        reported     5 taps: 0.0 / 0.0 / 0.0 %; 10 taps: 2.2 /        ``make test`` (perf_strip_down)
+scale rate at 4:1                                >= 2 px/clk  5 taps: 0.301; 10 taps: 0.268                    ``make test`` (perf_scale), ``make regress`` (perf_tap10, at ae49664)
+four ARGB8 layers, 5 taps, 1:1 / 1.5x up         >= 3.5       3.049 / 3.779 pixel-layers per clock             ``make regress`` (perf_strip_4layer)
+the same with 10 taps                            >= 3.5       1.695 / 3.510                                    ``make regress`` (perf_strip_4layer)
+the same transposed, 5 / 10 taps at 1:1          >= 3.5       1.992 / 1.422                                    ``make regress`` (perf_strip_transpose)
+the same transposed, 5 / 10 taps at 1.5x up      >= 3.5       2.869 / 2.566                                    ``make regress`` (perf_strip_transpose)
+four NV12 layers, 10 taps, 1:1 / 1.5x up         >= 3.5       2.614 / 3.432                                    ``make regress`` (perf_strip_yuv)
+one layer, 5 taps, 2:1 / 4:1 / 2:1 in x          >= 85 % of   1.274 / 0.301 / 2.342 pixels per clock against   ``make regress`` (perf_strip_down)
+                                                 the bound    1.500 / 0.375 / 3.000 (84.9 / 80.3 / 78.1 %)
+one layer, 10 taps, 2:1 / 4:1 / 2:1 in x         >= 85 % of   0.888 / 0.271 / 2.085, that is 59.2 / 72.3 /     ``make regress`` (perf_strip_down)
+                                                 the bound    69.5 % of the same bounds
+tag-stage stall share of those downscales        reported     5 taps: 0.0 / 0.0 / 0.0 %; 10 taps: 2.2 /        ``make regress`` (perf_strip_down)
                                                               0.0 / 10.4 %
 TNR at 1:1, keeping up with the drain            4 px/clk     3.59 in its unit testbench, 2.037 at the top     ``make regress`` (tb_afl_tnr, tnr_perf)
 TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.75 in its unit testbench, 2.847 at the top     ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
 lines of the shipped RTL, each build             >= 90 %      large 97.1 %, small 97.3 %, see below            ``make coverage``
-branches of the shipped RTL, each build          >= 90 %      large 94.7 %, small 94.9 %, see below            ``make coverage``
+branches of the shipped RTL, each build          >= 90 %      large 94.5 %, small 94.8 %, see below            ``make coverage``
 cover point bins hit or listed                   every bin    249 of 249 hit (see below)                       ``make coverage``
 coverage run time on 8 cores                     about 8 min  472 s (in the CI run of c2774a8)                 ``make coverage``
 600 MHz, unit by unit (synthesis estimate)       >= 0 ps      11 of 13 units, small build whole -59 ps (see    ``make synth`` at ae49664
