@@ -54,7 +54,7 @@ one layer, 10 taps, 2:1 / 4:1 / 2:1 in x         >= 85 % of   0.888 / 0.271 / 2.
                                                  the bound    69.5 % of the same bounds
 tag-stage stall share of those downscales        reported     5 taps: 0.0 / 0.0 / 0.0 %; 10 taps: 2.2 /        ``make regress`` (perf_strip_down)
                                                               0.0 / 10.4 %
-TNR at 1:1, keeping up with the drain            4 px/clk     3.59 in its unit testbench, 2.037 at the top     ``make regress`` (tb_afl_tnr, tnr_perf)
+TNR at 1:1, keeping up with the drain            4 px/clk     3.59 in its unit testbench, 2.013 at the top     ``make regress`` (tb_afl_tnr, tnr_perf)
 TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.75 in its unit testbench, 2.847 at the top     ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
 lines of the shipped RTL, each build             >= 90 %      large 97.1 %, small 97.3 %, see below            ``make coverage``
 branches of the shipped RTL, each build          >= 90 %      large 94.5 %, small 94.8 %, see below            ``make coverage``
@@ -198,8 +198,8 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
   passes, so the shares above were read from the ``STALL`` lines of the
   failing runs' logs. On the footprint path the tag stage waits only for
   latency FIFO room, never for a free way.
-* TNR at the top level is bound by the read bus: ``tnr_perf`` gives 2.037
-  pixels per clock and reads 11.246 bytes a pixel (source 4, previous frame
+* TNR at the top level is bound by the read bus: ``tnr_perf`` gives 2.013
+  pixels per clock (2.037 at ae49664, with the same TNR RTL) and reads 11.246 bytes a pixel (source 4, previous frame
   4.4, previous alpha 2.1, apron 0.9), and at 24 bytes a clock (a quarter of
   the R beats withheld) the read bus allows 2.134, which the test prints
   beside its rate. The R channel is busy on 97 % of the clocks. Source fills
