@@ -13,9 +13,10 @@ although at its 6.337 bytes read per pixel the read bus would allow 3.787.
 Its TNR frame, alpha and apron match the model.
 
 The rate rows of the strip-buffer path fail. Every separable polyphase
-pass now takes the strip path. The figures below are from the ``make
-regress`` of this landing's RTL but for the TNR unit's edge registers, which
-these rows do not use. The second attempt at these rates was the last.
+pass now takes the strip path. The figures below are from a ``make
+regress`` run on this RTL with the TNR edge registers that were then taken
+back (TNR does not take part in these rows). No attempt at these rates has
+been made since the second.
 
 * ``perf_strip_4layer`` (seeds 1 and 2, 5 and 10 taps): four layers with
   filters on stay below 3.5 pixel-layers per clock at 1:1 (3.049 with 5
