@@ -640,6 +640,14 @@ Weaknesses found by reasoning or review
   ``JOBS=2``. Neither figure has been measured by a CI run, and the two-job
   one rests on a run of an older row set. The earlier runs at 727721f took
   2,239 s on an idle 8-core machine.
+* ``make regress`` did not finish before this landing. Its run on e7b2b8b
+  (the RTL of this landing with the TNR edge registers, since taken back)
+  was stopped after 190 of 365 runs, longest first: 181 passed, the eight
+  known-failing rate rows failed, and ``out_write_weights`` (large, seed 2)
+  failed with the TNR change and passes without it (with ``tb_afl_tnr``
+  and ``tnr_perf``, the only TNR rows run on the landed RTL). The other 175
+  runs, the three mutant proofs that moved out of CI, and every regress row
+  of the TNR unit on the landed RTL have not run.
 * To fit CI's time these rows run only in ``make regress``, each feature
   keeping a CI row (``dv/tests/README.rst``): the known-failing rate rows,
   ``perf_warp``, ``perf_warp_yuv``, ``perf_tap10``, ``perf_scale_narrow``,
