@@ -150,6 +150,16 @@ package afl_pkg;
     FILTER_10TAP = 2'd3
   } afl_filter_len_e;
 
+  // Taps of a filter length
+  function automatic logic [3:0] filter_taps(input afl_filter_len_e length);
+    case (length)
+      FILTER_2TAP: return 4'd2;
+      FILTER_5TAP: return 4'd5;
+      FILTER_10TAP: return 4'd10;
+      default: return 4'd1;
+    endcase
+  endfunction
+
   typedef enum logic [1:0] {
     FP16_KEEP     = 2'd0,
     FP16_SET_ZERO = 2'd1,

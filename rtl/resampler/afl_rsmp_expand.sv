@@ -130,15 +130,6 @@ module afl_rsmp_expand
   special_window_t [FP_ROWS-1:0] special_window;
   logic [3:0] taps_q;
 
-  function automatic logic [3:0] taps(input afl_filter_len_e length);
-    case (length)
-      FILTER_2TAP: return 4'd2;
-      FILTER_5TAP: return 4'd5;
-      FILTER_10TAP: return 4'd10;
-      default: return 4'd1;
-    endcase
-  endfunction
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       special_q <= '0;
@@ -150,7 +141,7 @@ module afl_rsmp_expand
   always_ff @(posedge clk) begin
     if (rec_ready && rec_valid) begin
       special_head_q <= special_ordered;
-      taps_q <= seg_in.one ? 4'd1 : taps(cfg.cfg.slot[record.slot].sclr.length_x);
+      taps_q <= seg_in.one ? 4'd1 : filter_taps(cfg.cfg.slot[record.slot].sclr.length_x);
     end
   end
 
