@@ -326,9 +326,11 @@ Not built yet
   ``tb_afl_resampler`` repeats parts of ``tb_afl_rsmp_strip_path`` and
   ``tb_afl_rsmp_horiz``. ``afl_geom_setup`` and ``afl_geom_strip_walk`` each
   keep their own tap-count, step and clamp functions, which belong in
-  ``afl_geom_pkg``; the duplicates tool lists both pairs. The record
-  expander (``afl_rsmp_expand``) now holds a fourth copy of the tap-count
-  function for the FP16 flags, beside the one in ``afl_geom_fp``. The
+  ``afl_geom_pkg``; the duplicates tool lists both pairs. The tap
+  count of a filter length is now ``filter_taps`` in ``afl_pkg``, which the
+  record expander calls, but ``afl_geom_fp``, ``afl_geom_setup``,
+  ``afl_geom_strip_walk`` and ``afl_unpack_fmt`` still keep copies of their
+  own. The
   unpack chroma row writes its vertical and horizontal ``afl_mul`` places
   as two loops of the same shape, and the test runner, the formal order
   and the mutant runner each read their time tables with the same few
