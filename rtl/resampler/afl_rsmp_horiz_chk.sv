@@ -40,4 +40,27 @@ module afl_rsmp_horiz_chk
       plan_valid && plan.write |-> plan.quad_en != '0 && plan.band_rows != '0
           && plan.band_rows <= STRIP_BAND_W'(STRIP_BAND_ROWS) && plan.band_row < plan.band_rows);
 
+  // Taps of written lanes that carry a coefficient but lie past the window
+  logic [2*PPC-1:0] tap_outside;
+
+  always_comb begin
+    for (int lane = 0; lane < 2 * PPC; lane++) begin
+      tap_outside[lane] = 1'b0;
+      for (int k = 0; k < LONG_TAPS; k++) begin
+        if (plan.quad_en[lane>>PPC_W] && plan.coef[lane][k] != '0
+            && (STRIP_WINDOW_W + 1)'(plan.offset[lane]) + (STRIP_WINDOW_W + 1)'(k)
+            >= (STRIP_WINDOW_W + 1)'(STRIP_WINDOW_COLS)) begin
+          tap_outside[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The stage clamps taps past the window to its last column, which is only
+  // safe because the plans give those taps a zero coefficient. A plan with
+  // one set passes tap 0 through and ignores its coefficients.
+  a_plan_taps_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(plan_valid && plan.write && !plan.one && tap_outside != '0));
+
 endmodule
