@@ -4,7 +4,9 @@
 // the tapped quads of a tile into one of two current-frame slots once the
 // walk two tiles before it has finished. The walker takes a
 // tile once it is complete and its reads have returned, and feeds one
-// output quad per clock through the arithmetic to the writer.
+// output quad per clock through the arithmetic to the writer. Settings, job
+// controls, read responses and write-client returns are registered where they
+// enter, and requests and segments leave through skid buffers.
 module afl_tnr
   import afl_pkg::*;
   import afl_tnr_pkg::*;
@@ -47,26 +49,206 @@ module afl_tnr
   assign tnr_seg_valid = tnr_wr.seg_valid;
   assign alpha_seg_valid = alpha_wr.seg_valid;
 
-  // Job settings
-  // Only the TNR, image size and job controls are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  afl_desc_t desc;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Job settings and controls, registered where they enter
+  //
+  // The job start is delayed with the settings, so the first clock of a job
+  // sees the new settings exactly as it did at the port. Nothing but these
+  // registers reads the configuration port, which leaves layout's hold repair
+  // only port-to-register paths to pad.
+  tnr_settings_t settings_q;
+  logic start_q;
+  logic active_q;
+
+  always_ff @(posedge clk) begin
+    settings_q <= '{
+        tnr: cfg.cfg.tnr,
+        img_width: cfg.cfg.out.img_width,
+        img_height: cfg.cfg.out.img_height,
+        oetf_en: cfg.cfg.out.ctrl.oetf_en,
+        tnr_src: cfg.cfg.out.hub.tnr_src,
+        seed: cfg.cfg.out.random_seed
+    };
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q  <= 1'b0;
+      active_q <= 1'b0;
+    end else begin
+      start_q  <= cfg.job_start;
+      active_q <= cfg.job_active;
+    end
+  end
+
   afl_tnr_cfg_t tnr_cfg;
   afl_coord_t width;
   afl_coord_t height;
   afl_coord_t tile_cols;
   logic clear;
 
-  assign desc = cfg.cfg;
-  assign tnr_cfg = desc.tnr;
-  assign enable = HAS_TNR && tnr_cfg.ctrl.enable;
-  assign clear = cfg.job_start;
+  assign tnr_cfg = settings_q.tnr;
+  assign enable  = HAS_TNR && tnr_cfg.ctrl.enable;
+  assign clear   = start_q;
 
   always_ff @(posedge clk) begin
-    width <= desc.out.img_width + 1'b1;
-    height <= desc.out.img_height + 1'b1;
-    tile_cols <= (desc.out.img_width >> TILE_X_BITS) + 1'b1;
+    width <= settings_q.img_width + 1'b1;
+    height <= settings_q.img_height + 1'b1;
+    tile_cols <= (settings_q.img_width >> TILE_X_BITS) + 1'b1;
+  end
+
+  // Read clients
+  //
+  // Requests leave through a skid buffer and responses are registered, so a
+  // ready reaches only the buffer's control and a response bit one register.
+  // The fetch side sees the inner interfaces.
+  typedef struct packed {
+    logic [ADDR_W-1:0]   addr;
+    logic [7:0]          len;
+    logic [RD_TAG_W-1:0] tag;
+  } read_request_t;
+
+  afl_rd_client_if prev_read (.clk(clk));
+  afl_rd_client_if alpha_read (.clk(clk));
+  afl_rd_client_if apron_read (.clk(clk));
+
+  read_request_t prev_request_in;
+  read_request_t prev_request_out;
+  read_request_t alpha_request_in;
+  read_request_t alpha_request_out;
+  read_request_t apron_request_in;
+  read_request_t apron_request_out;
+
+  assign prev_request_in = '{
+          addr: prev_read.req_addr,
+          len: prev_read.req_len,
+          tag: prev_read.req_tag
+      };
+  assign alpha_request_in = '{
+          addr: alpha_read.req_addr,
+          len: alpha_read.req_len,
+          tag: alpha_read.req_tag
+      };
+  assign apron_request_in = '{
+          addr: apron_read.req_addr,
+          len: apron_read.req_len,
+          tag: apron_read.req_tag
+      };
+
+  afl_skid #(
+      .WIDTH($bits(read_request_t))
+  ) u_prev_request (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (prev_read.req_valid),
+      .in_ready (prev_read.req_ready),
+      .in_data  (prev_request_in),
+      .out_valid(prev_rd.req_valid),
+      .out_ready(prev_rd.req_ready),
+      .out_data (prev_request_out)
+  );
+
+  afl_skid #(
+      .WIDTH($bits(read_request_t))
+  ) u_alpha_request (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (alpha_read.req_valid),
+      .in_ready (alpha_read.req_ready),
+      .in_data  (alpha_request_in),
+      .out_valid(alpha_rd.req_valid),
+      .out_ready(alpha_rd.req_ready),
+      .out_data (alpha_request_out)
+  );
+
+  afl_skid #(
+      .WIDTH($bits(read_request_t))
+  ) u_apron_request (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (apron_read.req_valid),
+      .in_ready (apron_read.req_ready),
+      .in_data  (apron_request_in),
+      .out_valid(apron_rd.req_valid),
+      .out_ready(apron_rd.req_ready),
+      .out_data (apron_request_out)
+  );
+
+  assign prev_rd.req_addr  = prev_request_out.addr;
+  assign prev_rd.req_len   = prev_request_out.len;
+  assign prev_rd.req_tag   = prev_request_out.tag;
+  assign alpha_rd.req_addr = alpha_request_out.addr;
+  assign alpha_rd.req_len  = alpha_request_out.len;
+  assign alpha_rd.req_tag  = alpha_request_out.tag;
+  assign apron_rd.req_addr = apron_request_out.addr;
+  assign apron_rd.req_len  = apron_request_out.len;
+  assign apron_rd.req_tag  = apron_request_out.tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_read.resp_valid  <= 1'b0;
+      alpha_read.resp_valid <= 1'b0;
+      apron_read.resp_valid <= 1'b0;
+    end else begin
+      prev_read.resp_valid  <= prev_rd.resp_valid;
+      alpha_read.resp_valid <= alpha_rd.resp_valid;
+      apron_read.resp_valid <= apron_rd.resp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prev_read.resp_data  <= prev_rd.resp_data;
+    prev_read.resp_tag   <= prev_rd.resp_tag;
+    prev_read.resp_last  <= prev_rd.resp_last;
+    prev_read.resp_err   <= prev_rd.resp_err;
+    alpha_read.resp_data <= alpha_rd.resp_data;
+    alpha_read.resp_tag  <= alpha_rd.resp_tag;
+    alpha_read.resp_last <= alpha_rd.resp_last;
+    alpha_read.resp_err  <= alpha_rd.resp_err;
+    apron_read.resp_data <= apron_rd.resp_data;
+    apron_read.resp_tag  <= apron_rd.resp_tag;
+    apron_read.resp_last <= apron_rd.resp_last;
+    apron_read.resp_err  <= apron_rd.resp_err;
+  end
+
+  // Write clients: segments leave through a skid buffer, fences are registered
+  afl_wr_client_if tnr_write (.clk(clk));
+  afl_wr_client_if alpha_write (.clk(clk));
+
+  afl_skid #(
+      .WIDTH($bits(afl_wr_seg_t))
+  ) u_tnr_segment (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tnr_write.seg_valid),
+      .in_ready (tnr_write.seg_ready),
+      .in_data  (tnr_write.seg),
+      .out_valid(tnr_wr.seg_valid),
+      .out_ready(tnr_wr.seg_ready),
+      .out_data (tnr_wr.seg)
+  );
+
+  afl_skid #(
+      .WIDTH($bits(afl_wr_seg_t))
+  ) u_alpha_segment (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (alpha_write.seg_valid),
+      .in_ready (alpha_write.seg_ready),
+      .in_data  (alpha_write.seg),
+      .out_valid(alpha_wr.seg_valid),
+      .out_ready(alpha_wr.seg_ready),
+      .out_data (alpha_wr.seg)
+  );
+
+  // No fence is ever sent on the alpha client
+  assign alpha_write.fence_done = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tnr_write.fence_done <= 1'b0;
+    end else begin
+      tnr_write.fence_done <= tnr_wr.fence_done;
+    end
   end
 
   // Tile opening
@@ -93,7 +275,7 @@ module afl_tnr
           last_col: (COORD_W + 1)'(open_x_q) + (COORD_W + 1)'(TILE_W) >= (COORD_W + 1)'(width),
           last_row: (COORD_W + 1)'(open_y_q) + (COORD_W + 1)'(TILE_H) >= (COORD_W + 1)'(height)
       };
-  assign open_valid = enable && cfg.job_active && !clear && open_y_q < height
+  assign open_valid = enable && active_q && !clear && open_y_q < height
       && open_count_q < walk_done + 32'(FETCH_SLOTS);
   assign open_take = open_valid && open_ready;
 
@@ -126,7 +308,7 @@ module afl_tnr
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       fence_count_q <= '0;
-    end else if (tnr_wr.fence_done) begin
+    end else if (tnr_write.fence_done) begin
       fence_count_q <= fence_count_q + 32'd1;
     end
   end
@@ -170,9 +352,9 @@ module afl_tnr
       .fence_count    (fence_count_q),
       .slot_ready     (slot_ready),
       .idle           (fetch_idle),
-      .prev_rd        (prev_rd),
-      .alpha_rd       (alpha_rd),
-      .apron_rd       (apron_rd),
+      .prev_rd        (prev_read),
+      .alpha_rd       (alpha_read),
+      .apron_rd       (apron_read),
       .prev_wr_en     (prev_wr_en),
       .prev_wr_slot   (prev_wr_slot),
       .prev_wr_row    (prev_wr_row),
@@ -211,7 +393,7 @@ module afl_tnr
       .rst_n(rst_n),
       .clear(clear),
       .height(height),
-      .codes_in(desc.out.ctrl.oetf_en && desc.out.hub.tnr_src inside {OUTHUB_OETF, OUTHUB_OCSC1}),
+      .codes_in(settings_q.oetf_en && settings_q.tnr_src inside {OUTHUB_OETF, OUTHUB_OCSC1}),
       .apron_addr(tnr_cfg.apron_addr[ADDR_W-1:0]),
       .apron_pitch(tnr_cfg.apron_pitch),
       .tap_valid(tap_valid),
@@ -367,7 +549,7 @@ module afl_tnr
       .rst_n         (rst_n),
       .clear         (clear),
       .tnr_cfg       (tnr_cfg),
-      .seed          (desc.out.random_seed),
+      .seed          (settings_q.seed),
       .hood_valid    (hood_valid),
       .hood          (hood),
       .result_valid  (result_valid),
@@ -396,18 +578,25 @@ module afl_tnr
       .apron_ready   (apron_seg_ready),
       .apron_seg     (apron_seg),
       .idle          (writer_idle),
-      .tnr_wr        (tnr_wr),
-      .alpha_wr      (alpha_wr)
+      .tnr_wr        (tnr_write),
+      .alpha_wr      (alpha_write)
   );
 
-  // Status: no tile held, nothing in flight and no read outstanding
+  // Status: no tile held, nothing in flight, no read outstanding and the
+  // edge registers empty
+  logic edge_idle;
   logic idle_q;
+
+  assign edge_idle = !prev_rd.req_valid && !alpha_rd.req_valid && !apron_rd.req_valid
+      && !prev_read.resp_valid && !alpha_read.resp_valid && !apron_read.resp_valid
+      && !tnr_wr.seg_valid && !alpha_wr.seg_valid;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       idle_q <= 1'b1;
     end else begin
       idle_q <= received_count == walk_done && !intake_busy && !walk_busy && in_flight_q == '0
-          && writer_idle && fetch_idle;
+          && writer_idle && fetch_idle && edge_idle;
     end
   end
 

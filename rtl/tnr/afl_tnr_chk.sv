@@ -2,30 +2,45 @@
 module afl_tnr_chk
   import afl_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            enable,
-    input logic                            tap_valid,
-    input logic                            tap_ready,
-    input afl_tnr_tap_t                    tap_data,
-    input logic                            prev_req_valid,
-    input logic                            alpha_req_valid,
-    input logic                            apron_req_valid,
-    input logic                            tnr_seg_valid,
-    input logic                            alpha_seg_valid,
-    input logic                            result_valid,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              enable,
+    input logic                              job_start,
+    input logic                              job_active,
+    input afl_tnr_pkg::tnr_settings_t        settings,
+    input logic                              hood_valid,
+    input logic                              tap_valid,
+    input logic                              tap_ready,
+    input afl_tnr_tap_t                      tap_data,
+    input logic                              prev_req_valid,
+    input logic                              alpha_req_valid,
+    input logic                              apron_req_valid,
+    input logic                              tnr_seg_valid,
+    input logic                              alpha_seg_valid,
+    input logic                              result_valid,
     // Only the alpha of a result is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input afl_tnr_pkg::tnr_result_t        result,
+    input afl_tnr_pkg::tnr_result_t          result,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                     [ 5:0] fifo_count,
-    input logic                     [ 6:0] in_flight,
-    input logic                     [31:0] received_count,
-    input logic                     [31:0] walk_done,
-    input logic                     [31:0] open_count
+    input logic                       [ 5:0] fifo_count,
+    input logic                       [ 6:0] in_flight,
+    input logic                       [31:0] received_count,
+    input logic                       [31:0] walk_done,
+    input logic                       [31:0] open_count
 );
 
   localparam int unsigned FifoDepth = 32;
+
+  // The registered settings hold still from the registered job start to the
+  // job's end, and no quad reaches the core in the clock of a job start,
+  // when the core's lane copies of the settings still hold the last job's
+  a_settings_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) job_active && !job_start |-> $stable(
+      settings
+  ));
+
+  a_no_quad_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !hood_valid);
 
   a_tap_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -156,6 +156,25 @@ module afl_tnr_core
   alpha_t [3:0] stored;
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+    // Bilateral settings of this lane. A chroma domain coefficient would
+    // otherwise drive the weight products of eight filters, so every lane
+    // loads its own copy, and keep holds the copies apart through synthesis.
+    // They trail tnr_cfg by one clock, which is safe because no quad reaches
+    // the core in the clock after a job start.
+    (* keep *) logic domain_en_q;
+    (* keep *) logic range_en_q;
+    (* keep *) logic [11:0][7:0] domain_q;
+    (* keep *) logic [3:0] luma_shift_q;
+    (* keep *) logic [3:0] chroma_shift_q;
+
+    always_ff @(posedge clk) begin
+      domain_en_q    <= tnr_cfg.ctrl.bilateral_domain;
+      range_en_q     <= tnr_cfg.ctrl.bilateral_range;
+      domain_q       <= tnr_cfg.domain_coeff;
+      luma_shift_q   <= tnr_cfg.range_shift.luma;
+      chroma_shift_q <= tnr_cfg.range_shift.chroma;
+    end
+
     // Alpha and beta
     alpha_t alpha_stored;
     alpha_t [1:0] alpha;
@@ -207,11 +226,11 @@ module afl_tnr_core
 
       afl_tnr_bilateral u_bilateral (
           .clk        (clk),
-          .domain_en  (tnr_cfg.ctrl.bilateral_domain),
-          .range_en   (tnr_cfg.ctrl.bilateral_range),
-          .domain     (Class == 0 ? tnr_cfg.domain_coeff[5:0] : tnr_cfg.domain_coeff[11:6]),
+          .domain_en  (domain_en_q),
+          .range_en   (range_en_q),
+          .domain     (Class == 0 ? domain_q[5:0] : domain_q[11:6]),
           .range_table(Class == 0 ? tnr_cfg.range_luma : tnr_cfg.range_chroma),
-          .range_shift(Class == 0 ? tnr_cfg.range_shift.luma : tnr_cfg.range_shift.chroma),
+          .range_shift(Class == 0 ? luma_shift_q : chroma_shift_q),
           .taps       (taps),
           .filtered   (filtered)
       );

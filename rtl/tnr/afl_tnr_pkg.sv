@@ -30,6 +30,16 @@ package afl_tnr_pkg;
   localparam int unsigned FETCH_SLOT_W = 2;
   typedef logic [FETCH_SLOT_W-1:0] fetch_slot_t;
 
+  // Job settings as the unit registers them where they enter
+  typedef struct packed {
+    afl_tnr_cfg_t tnr;
+    logic [15:0]  img_width;   // minus 1
+    logic [15:0]  img_height;  // minus 1
+    logic         oetf_en;
+    afl_outhub_e  tnr_src;
+    logic [15:0]  seed;
+  } tnr_settings_t;
+
   // RAM shapes
   localparam int unsigned CUR_DEPTH = 256;  // {slot, row / 5, quad}
   localparam int unsigned APRON_DEPTH = FETCH_SLOTS * 16;  // slot x 16 + quad
