@@ -38,6 +38,8 @@ module afl_tnr
   logic apron_req_valid;
   logic tnr_seg_valid;
   logic alpha_seg_valid;
+  logic job_active_in;
+  logic response_in;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tap_valid = tap_in.valid;
@@ -48,6 +50,8 @@ module afl_tnr
   assign apron_req_valid = apron_rd.req_valid;
   assign tnr_seg_valid = tnr_wr.seg_valid;
   assign alpha_seg_valid = alpha_wr.seg_valid;
+  assign job_active_in = cfg.job_active;
+  assign response_in = prev_rd.resp_valid || alpha_rd.resp_valid || apron_rd.resp_valid;
 
   // Job settings and controls, registered where they enter
   //

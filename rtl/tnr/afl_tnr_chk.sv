@@ -8,6 +8,10 @@ module afl_tnr_chk
     input logic                              job_start,
     input logic                              job_active,
     input afl_tnr_pkg::tnr_settings_t        settings,
+    input logic                              job_active_in,
+    input logic                              response_in,
+    input logic                              edge_idle,
+    input logic                              open_take,
     input logic                              hood_valid,
     input logic                              tap_valid,
     input logic                              tap_ready,
@@ -41,6 +45,13 @@ module afl_tnr_chk
 
   a_no_quad_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !hood_valid);
+
+  // The registered job_active falls a clock after the port's. Between jobs
+  // nothing may wait in the edge registers, arrive at the read clients or
+  // open a tile, so that no read of the last job reaches the next one.
+  a_quiet_between_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !job_active_in |-> edge_idle && !response_in && !open_take);
 
   a_tap_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
