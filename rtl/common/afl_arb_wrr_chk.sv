@@ -3,9 +3,9 @@
 // A run is the sequence of grants taken by one requester until another one is
 // granted; pauses in between do not end it, and a grant taken while nobody
 // else requests starts it afresh. No run may pass weight + 1 grants while
-// another requester is waiting. We also keep the owner's turn as the rules
-// state it: the owner keeps the grant while it requests, for weight + 1
-// grants, and otherwise the grant goes to the first requester after it.
+// another requester is waiting. We also follow the owner's turn: the owner
+// keeps the grant while it requests, for up to weight + 1 grants, and
+// otherwise the grant goes to the first requester after it, wrapping around.
 module afl_arb_wrr_chk #(
     parameter int unsigned N = 4,
     parameter int unsigned WEIGHT_WIDTH = 3
