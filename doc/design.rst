@@ -1260,7 +1260,8 @@ for everything in flight.
 =================== ============================================================
 module              job
 =================== ============================================================
-``afl_tnr``         tile opening, slot table, fence count, idle status
+``afl_tnr``         edge registers, tile opening, slot table, fence count, idle
+                    status
 ``afl_tnr_fetch``   row ranges and first addresses of a tile, apron gate,
                     previous-frame chroma reads on the apron's client
 ``afl_tnr_rd_rows`` one reader: bursts of up to eight words that never
@@ -1432,6 +1433,86 @@ is reused two tile rows later, the intake also holds a tile's apron writes
 until the walk of the previous tile has begun, which means every earlier
 apron read has returned. This only matters for images one tile wide.
 
+Registers at the edge
+~~~~~~~~~~~~~~~~~~~~~
+
+Everything that enters TNR from another unit is registered before any of
+its logic reads it. We do this for the unit's own layout, where every input
+has an early delay of 20 ps while the clock reaches the TNR registers about
+490 ps late at WC. A short path from an input then needs nearly that much
+hold delay. With the settings going straight into the row address products
+and the bilateral weights, the hold buffers landed in cones with only a few
+picoseconds of setup left, and repairing hold broke setup. An input that
+ends at a register after at most a multiplexer or a handshake gate has the
+whole period for setup, so hold repair pads only those short paths.
+
+====================== ==================================================
+input                  register
+====================== ==================================================
+job settings           ``settings_q``, loaded on every clock: the TNR
+                       section of the descriptor, the image size, the
+                       OETF enable, the TNR source and the rounding seed
+``job_start``          ``start_q``, which is the unit's clear
+``job_active``         ``active_q``
+read responses         valid, data, tag, last and error of each of the
+                       three read clients, one register each
+read request ready     the control of the request's ``afl_skid``
+segment ready          the control of the segment's ``afl_skid`` (TNR and
+                       alpha clients)
+TNR fence completion   one register ahead of the fence count
+tap                    the intake's own skid buffer, as before
+====================== ==================================================
+
+The settings and the job controls are delayed together, so in the first
+clock of a job the unit sees exactly the new job's settings, as it did at
+the port, and back-to-back jobs see the same sequence one clock later. The
+bound checker asserts that the registered settings hold still from the
+registered start to the end of the job. The alpha client never carries a
+fence, so its fence completion is not read.
+
+Each lane of the core keeps its own copy of the bilateral enables, domain
+coefficients and range shifts, because a chroma domain coefficient would
+otherwise weight up to eight taps in each of eight filters (two channels in
+four lanes), 64 multiplier inputs. The copies trail the edge registers by
+one clock. That is safe because no quad reaches the core in the clock of a
+job start, which the checker also asserts.
+
+Each stage adds a clock of latency and the rates hardly move. At 53d8374
+the unit testbench gives 3.591 and 3.753 pixels per clock (``make test``),
+and at the top ``tnr_perf`` gives 2.042 and ``tnr_perf_nv12`` 2.837
+(``make regress``), against 2.037 and 2.847 without the edge registers.
+
+Synthesized with the edge registers, the unit meets the clock by the
+estimate at both sizes. The large run was made at 8c3593c and the small one
+at 53d8374, which differ only in the checker.
+
+======================== ========== ============ ========== ============ ======= =======
+run                      slack (ps) netlist (ps) area (um2) of it macros flops   cells
+======================== ========== ============ ========== ============ ======= =======
+``make synth-large-tnr`` 4          -1,110       137,704    45,955       90,239  639,403
+``make synth-small-tnr`` 6          -737         117,951    28,893       86,484  622,411
+======================== ========== ============ ========== ============ ======= =======
+
+The latest path by the estimate runs in the bilateral filter at both sizes,
+from ``u_bilateral.save_q[31]`` to ``u_bilateral.sum_q[6][29]`` (lane 0,
+channel 1 in the large run, lane 2, channel 0 in the small one). The
+netlist figure of the large run is the walk's ``a_meta_q`` into
+``m_meta_q``, as at ae49664. The large area is 16,234 um2 below that of
+ae49664 although the unit has 5,090 more flops, which we have not looked
+into.
+
+In the large netlist each of the 2,157 configuration bits with a load
+drives the D pin of one register and nothing else, and so does every data,
+tag and last bit of the read responses. ``job_start``, ``job_active``, the
+response valids and the fence completion pass one AND gate (the
+synchronous reset) and each ready one gate into its skid buffer's control.
+Each tap data bit reaches the intake's skid buffer through its data
+multiplexer. No logic reads a response's error bit, so it has no load. The
+small build has no TNR, so its TNR enable is a constant 0 there and
+synthesis removes the tile opening and, behind it, the tap's data, the
+fence count and the use of ``job_active``. Its netlist reads 2,081
+configuration bits, each into one register.
+
 Abort, errors and idle
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1439,7 +1520,18 @@ TNR does not look at ``stop``. Started tiles still reach it, it processes
 them, and the write DMA drops what it cannot issue. A tile opened ahead of
 the last one delivered fetches and is then left in its slot. TNR reports
 idle when every received tile has been walked, the pipeline and writer are
-empty and no read is outstanding, and ``job_start`` clears its counters.
+empty, no read is outstanding and the edge registers and skid buffers hold
+nothing. The registered ``job_start`` clears its counters.
+
+Note that ``active_q`` still stands for one clock after the front end has
+ended the job. No tile can be opened in that clock: the front end ends a job
+only after two clocks in which every unit reported idle, and an idle fetch
+is ready for a tile, so any tile the unit could open would have been opened
+before then and kept it busy. Nothing arrives in that clock either, because
+no read is outstanding. The checker asserts that between jobs the edge
+registers are empty, no read response reaches the unit and no tile is
+opened. A reset clears the valid bits of the edge registers and skid
+buffers with the rest of the unit's control state.
 
 Rate
 ~~~~
