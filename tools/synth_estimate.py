@@ -9,7 +9,9 @@ import re
 import sys
 
 RESULT = re.compile(r"\[FLOW-040\] .* the clock of \d+ ps is (met with (\d+) ps to spare|missed by (\d+) ps)")
-LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[;,]")
+# The end is followed by a semicolon, a comma, or "over borders" when the path
+# crosses modules that are built once for all their places
+LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?:[;,]| over )")
 
 
 def plain(name):
