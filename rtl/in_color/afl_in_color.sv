@@ -280,7 +280,7 @@ module afl_in_color (
   // -------------------------------------------------------------------------
   localparam int unsigned LatYuv = MAT_FIXED_LATENCY;
   localparam int unsigned LatEotf = LUT_LATENCY;
-  localparam int unsigned LatDomain = 2;
+  localparam int unsigned LatDomain = 7;
   localparam int unsigned LatLms = MAT_FLOAT_LATENCY;
   localparam int unsigned LatPq = LUT_LATENCY;
   localparam int unsigned LatIctcp = MAT_FIXED_LATENCY;

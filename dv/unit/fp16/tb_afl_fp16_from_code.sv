@@ -2,7 +2,7 @@
 // integer evaluation of RNE(code / 65535)
 module tb_afl_fp16_from_code;
 
-  localparam int unsigned Latency = 2;
+  localparam int unsigned Latency = 7;
   localparam int unsigned Codes = 1 << 20;
 
   logic clk;
