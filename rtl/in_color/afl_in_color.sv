@@ -532,6 +532,8 @@ module afl_in_color (
         .en         (advance),
         .enable     (1'b1),
         .tone       (seg_cfg[SEG_TONE].tm),
+        .slot_tone  (slot_tone),
+        .slot       (seg_side[SEG_TONE].quad.slot[SlotIndexW-1:0]),
         .gap_inverse(gap_inverse[seg_side[SEG_TONE].quad.slot[SlotIndexW-1:0]]),
         .header     (tone_header[seg_side[SEG_TONE].quad.slot[SlotIndexW-1:0]]),
         .in_value   (tone_in),

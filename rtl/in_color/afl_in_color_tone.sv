@@ -2,7 +2,9 @@
 // by a color-correction factor. The factor comes from the ratio of the mapped
 // and original I, weighted per tone region and blended across the gaps
 // between regions. All of it runs at a fixed latency, TONE_LATENCY, whether
-// the stage is enabled or not.
+// the stage is enabled or not. Only the slot index travels with the item, and
+// the region settings are read from the job's registered slot settings a
+// clock before the stage that uses them.
 module afl_in_color_tone
   import afl_pkg::*;
   import afl_color_pkg::*;
@@ -13,7 +15,9 @@ module afl_in_color_tone
     // The reserved fields are not read.
     /* verilator lint_off UNUSEDSIGNAL */
     input afl_tm_cfg_t tone,
+    input afl_tm_cfg_t [NUM_SLOTS-1:0] slot_tone,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [$clog2(NUM_SLOTS)-1:0] slot,
     input logic [1:0][24:0] gap_inverse,  // floor(2^24 / d) of the two gaps
     input afl_curve_hdr_t header,
     input logic [2:0][P_W-1:0] in_value,
@@ -26,7 +30,7 @@ module afl_in_color_tone
 
   localparam int unsigned QuotientLatency = 19;
   localparam int unsigned FactorStart = LUT_LATENCY + 1 + QuotientLatency;
-  localparam int unsigned Latency = FactorStart + 9;
+  localparam int unsigned Latency = FactorStart + 11;
   localparam int unsigned MappedDelay = Latency - 2 - LUT_LATENCY;
 
   if (Latency != TONE_LATENCY) begin : g_latency_check
@@ -44,13 +48,14 @@ module afl_in_color_tone
     PICK_HIGH
   } pick_e;
 
+  localparam int unsigned SlotIndexW = $clog2(NUM_SLOTS);
+
   typedef struct packed {
-    logic                 enable;
-    logic [2:0][P_W-1:0]  value;
-    logic [1:0]           mode;
-    afl_tm_region_t [2:0] region;  // low, mid, high
-    pick_e                pick;
-    logic [15:0]          blend;
+    logic                  enable;
+    logic [2:0][P_W-1:0]   value;
+    logic [SlotIndexW-1:0] slot;
+    pick_e                 pick;
+    logic [15:0]           blend;
   } item_t;
 
   // Tone curve
@@ -105,8 +110,7 @@ module afl_in_color_tone
       end
       item_q[0].enable <= enable;
       item_q[0].value  <= in_value;
-      item_q[0].mode   <= tone.cc_mode;
-      item_q[0].region <= {tone.ht, tone.mt, tone.lt};
+      item_q[0].slot   <= slot;
       if (16'(x) <= tone.lt_end) begin
         item_q[0].pick <= PICK_LOW;
       end else if (16'(x) < tone.mt_start) begin
@@ -123,14 +127,42 @@ module afl_in_color_tone
     end
   end
 
-  // Stage 2 takes the blend weight, which a slot-selected inverse and the
-  // gap subtract leave no room for in stage 1.
+  // Stages 2 and 3: blend weight, (gap * inverse) >> 8, from two partial
+  // products
+  // Only bits 8 to 23 of the product are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [32:0] weight_low;
+  logic [25:0] weight_high;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [15:0] weight_low_q;
+  logic [ 7:0] weight_high_q;
+
+  afl_mul #(
+      .A_WIDTH(17),
+      .B_WIDTH(16)
+  ) u_weight_low (
+      .a      (gap_q),
+      .b      (inverse_q[15:0]),
+      .product(weight_low)
+  );
+
+  afl_mul #(
+      .A_WIDTH(17),
+      .B_WIDTH(9)
+  ) u_weight_high (
+      .a      (gap_q),
+      .b      (inverse_q[24:16]),
+      .product(weight_high)
+  );
+
   always_ff @(posedge clk) begin
     if (en) begin
       for (int s = 1; s < Latency - 1; s++) begin
         item_q[s] <= item_q[s-1];
       end
-      item_q[1].blend <= 16'((42'(gap_q) * 42'(inverse_q)) >> 8);
+      weight_low_q <= weight_low[23:8];
+      weight_high_q <= weight_high[7:0];
+      item_q[2].blend <= weight_low_q + {weight_high_q, 8'd0};
       for (int s = 1; s < FactorStart; s++) begin
         clamped_q[s] <= clamped_q[s-1];
       end
@@ -159,7 +191,7 @@ module afl_in_color_tone
       fixed_ratio_q <= RatioOne;
       numerator_q <= mapped_value;
       denominator_q <= larger;
-      case (item_q[RatioStage-1].mode)
+      case (slot_tone[item_q[RatioStage-1].slot].cc_mode)
         2'd0: begin
           numerator_q <= smaller;
           fixed_q <= larger == '0;
@@ -201,6 +233,36 @@ module afl_in_color_tone
     end
   end
 
+  // Region settings of the item's slot, a clock ahead of their stage
+  logic [2:0][7:0] threshold_q;
+  logic [2:0][8:0] weight0_q;
+  logic [2:0][8:0] weight1_q;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      // Only the weights and thresholds are read here.
+      /* verilator lint_off UNUSEDSIGNAL */
+      afl_tm_region_t [2:0] next_region;
+      afl_tm_region_t [2:0] region;
+      /* verilator lint_on UNUSEDSIGNAL */
+      next_region = {
+        slot_tone[item_q[FactorStart-2].slot].ht,
+        slot_tone[item_q[FactorStart-2].slot].mt,
+        slot_tone[item_q[FactorStart-2].slot].lt
+      };
+      region = {
+        slot_tone[item_q[FactorStart-1].slot].ht,
+        slot_tone[item_q[FactorStart-1].slot].mt,
+        slot_tone[item_q[FactorStart-1].slot].lt
+      };
+      for (int r = 0; r < 3; r++) begin
+        threshold_q[r] <= next_region[r].threshold;
+        weight0_q[r]   <= region[r].weight0;
+        weight1_q[r]   <= region[r].weight1;
+      end
+    end
+  end
+
   // Factor stage 1: the ratio and its excess over each region's threshold
   logic [16:0] ratio;
   logic [16:0] ratio_q;
@@ -213,7 +275,7 @@ module afl_in_color_tone
       ratio_q <= ratio;
       for (int r = 0; r < 3; r++) begin
         logic [16:0] threshold;
-        threshold = {1'b0, item_q[FactorStart-1].region[r].threshold, 8'd0};
+        threshold = {1'b0, threshold_q[r], 8'd0};
         excess_q[r] <= ratio > threshold ? ratio - threshold : '0;
       end
     end
@@ -226,13 +288,8 @@ module afl_in_color_tone
   always_ff @(posedge clk) begin
     if (en) begin
       for (int r = 0; r < 3; r++) begin
-        // The region word's reserved bits are not read.
-        /* verilator lint_off UNUSEDSIGNAL */
-        afl_tm_region_t region;
-        /* verilator lint_on UNUSEDSIGNAL */
-        region = item_q[FactorStart].region[r];
-        linear_q[r] <= 26'(region.weight0) * 26'(ratio_q);
-        nonlinear_q[r] <= 26'(region.weight1) * 26'(excess_q[r]);
+        linear_q[r] <= 26'(weight0_q[r]) * 26'(ratio_q);
+        nonlinear_q[r] <= 26'(weight1_q[r]) * 26'(excess_q[r]);
       end
     end
   end
@@ -278,56 +335,149 @@ module afl_in_color_tone
     end
   end
 
-  // Factor stage 5: blend product, with the rounding half of the next stage
-  logic signed [37:0] step_q;
+  // Factor stage 5: blend partial products, difference in 10-bit halves
+  logic [25:0] step_low;
+  logic [25:0] step_high;
+  logic [25:0] step_low_q;
+  logic signed [25:0] step_high_q;
   logic [18:0] start_q5;
+
+  afl_mul #(
+      .A_WIDTH(10),
+      .B_WIDTH(16)
+  ) u_step_low (
+      .a      (difference_q[9:0]),
+      .b      (blend_q),
+      .product(step_low)
+  );
+
+  afl_mul #(
+      .A_WIDTH (10),
+      .B_WIDTH (16),
+      .A_SIGNED(1'b1)
+  ) u_step_high (
+      .a      (difference_q[19:10]),
+      .b      (blend_q),
+      .product(step_high)
+  );
 
   always_ff @(posedge clk) begin
     if (en) begin
-      step_q   <= 38'(difference_q) * 38'($signed({1'b0, blend_q})) + 38'sd32768;
-      start_q5 <= start_q;
+      step_low_q  <= step_low;
+      step_high_q <= step_high;
+      start_q5    <= start_q;
     end
   end
 
-  // Factor stage 6: blended factor
+  // Factor stage 6: the step's low 16 bits with the rounding half give a
+  // carry, and its upper bits are summed beside them
+  logic [ 1:0] step_carry_q;
+  logic [18:0] step_upper_q;
+  logic [18:0] start_q6;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      // Only the carry out of the low 16 bits is kept.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [17:0] low;
+      /* verilator lint_on UNUSEDSIGNAL */
+      low = 18'({step_high_q[5:0], 10'd0}) + 18'(step_low_q[15:0]) + 18'd32768;
+      step_carry_q <= low[17:16];
+      step_upper_q <= 19'(step_high_q >>> 6) + 19'(step_low_q[25:16]);
+      start_q6 <= start_q5;
+    end
+  end
+
+  // Factor stage 7: blended factor
   logic [18:0] factor;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      // The blend stays within the two factors, so the upper bits are sign.
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic signed [38:0] blended;
-      /* verilator lint_on UNUSEDSIGNAL */
-      blended = 39'($signed({1'b0, start_q5})) + (39'(step_q) >>> 16);
-      factor <= 19'(blended);
+      factor <= start_q6 + step_upper_q + 19'(step_carry_q);
     end
   end
 
-  // Chroma stages: half products, whole products, round and saturate
-  logic signed [P_W+10:0] chroma_low_q[2];
-  logic signed [P_W+9:0] chroma_high_q[2];
-  logic signed [P_W+19:0] chroma_q[2];
+  // Chroma stage 1: partial products of 14-bit chroma halves and the factor's
+  // 10-bit and 9-bit parts
+  localparam int unsigned ChromaHalfW = P_W / 2;
+  localparam int unsigned RoundedW = P_W + 3;  // (chroma * factor + 2^15) >>> 16
+
+  logic [1:0][1:0][ChromaHalfW+9:0] chroma_low;  // chroma half, factor[9:0]
+  logic [1:0][1:0][ChromaHalfW+8:0] chroma_high;  // chroma half, factor[18:10]
+  logic [1:0][1:0][ChromaHalfW+9:0] chroma_low_q;
+  logic [1:0][1:0][ChromaHalfW+8:0] chroma_high_q;
+
+  for (genvar k = 0; k < 2; k++) begin : g_chroma
+    logic [P_W-1:0] chroma;
+
+    assign chroma = item_q[FactorStart+6].value[k==0?0 : 2];
+
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      afl_mul #(
+          .A_WIDTH (ChromaHalfW),
+          .B_WIDTH (10),
+          .A_SIGNED(h == 1)
+      ) u_low (
+          .a      (chroma[h*ChromaHalfW+:ChromaHalfW]),
+          .b      (factor[9:0]),
+          .product(chroma_low[k][h])
+      );
+
+      afl_mul #(
+          .A_WIDTH (ChromaHalfW),
+          .B_WIDTH (9),
+          .A_SIGNED(h == 1)
+      ) u_high (
+          .a      (chroma[h*ChromaHalfW+:ChromaHalfW]),
+          .b      (factor[18:10]),
+          .product(chroma_high[k][h])
+      );
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (en) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      item_t item;
-      /* verilator lint_on UNUSEDSIGNAL */
-      item = item_q[FactorStart+5];
+      chroma_low_q  <= chroma_low;
+      chroma_high_q <= chroma_high;
+    end
+  end
+
+  // Chroma stage 2: carry of the low 16 bits with the rounding half, and the
+  // sum of the bits above them
+  logic [1:0][1:0] chroma_carry_q;
+  logic [1:0][RoundedW-1:0] chroma_upper_q;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
       for (int k = 0; k < 2; k++) begin
-        logic [P_W-1:0] chroma;
-        chroma = k == 0 ? item.value[0] : item.value[2];
-        chroma_low_q[k]  <= $signed(chroma) * $signed({1'b0, factor[9:0]}) + (P_W + 11)'(32768);
-        chroma_high_q[k] <= $signed(chroma) * $signed({1'b0, factor[18:10]});
+        logic [ChromaHalfW+9:0] low_low;
+        logic [ChromaHalfW+8:0] low_high;
+        logic signed [ChromaHalfW+9:0] high_low;
+        logic signed [ChromaHalfW+8:0] high_high;
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic [17:0] low;
+        /* verilator lint_on UNUSEDSIGNAL */
+        low_low = chroma_low_q[k][0];
+        low_high = chroma_high_q[k][0];
+        high_low = chroma_low_q[k][1];
+        high_high = chroma_high_q[k][1];
+        low = 18'(low_low[15:0]) + 18'({low_high[5:0], 10'd0}) + 18'({high_low[1:0], 14'd0}) +
+            18'd32768;
+        chroma_carry_q[k] <= low[17:16];
+        chroma_upper_q[k] <= RoundedW'(low_low[ChromaHalfW+9:16]) +
+            RoundedW'(low_high[ChromaHalfW+8:6]) + RoundedW'(high_low >>> 2) +
+            (RoundedW'(high_high) << 8);
       end
     end
   end
 
+  // Chroma stage 3: rounded products
+  logic [1:0][RoundedW-1:0] chroma_q;
+
   always_ff @(posedge clk) begin
     if (en) begin
       for (int k = 0; k < 2; k++) begin
-        chroma_q[k] <=
-            (($signed((P_W + 20)'(chroma_high_q[k])) <<< 10) + (P_W + 20)'(chroma_low_q[k])) >>> 16;
+        chroma_q[k] <= chroma_upper_q[k] + RoundedW'(chroma_carry_q[k]);
       end
     end
   end
@@ -343,11 +493,11 @@ module afl_in_color_tone
         out_value[1] <= P_W'(mapped_pipe_q[MappedDelay]);
         for (int k = 0; k < 2; k++) begin
           logic [P_W-1:0] saturated;
-          logic [19:0] above;
+          logic [RoundedW-P_W-1:0] above;
           logic negative;
           // Out of range when the bits above the result's sign differ from the sign
-          negative = chroma_q[k][P_W+19];
-          above = chroma_q[k][P_W+18:P_W-1];
+          negative = chroma_q[k][RoundedW-1];
+          above = chroma_q[k][RoundedW-2:P_W-1];
           if (!negative && above != '0) begin
             saturated = {1'b0, {(P_W - 1) {1'b1}}};
           end else if (negative && above != '1) begin

@@ -48,7 +48,7 @@ package afl_color_pkg;
   localparam int unsigned LUT_LATENCY = 13;
   localparam int unsigned MAT_FIXED_LATENCY = 5;
   localparam int unsigned MAT_FLOAT_LATENCY = 9;
-  localparam int unsigned TONE_LATENCY = 42;
+  localparam int unsigned TONE_LATENCY = 44;
 
   // Header word of a curve to the header record, bases as running sums
   function automatic afl_curve_hdr_t curve_header(input logic [47:0] word);
