@@ -63,6 +63,27 @@ module afl_in_color (
 
   afl_slot_cfg_t seg_cfg[Segments];
 
+  // Job configuration, registered where it enters. The unit sees each job
+  // one clock late, which no quad notices, because the slot settings hold
+  // still for the whole job and its first quad comes long after the start.
+  afl_slot_cfg_t [NUM_SLOTS-1:0] slot_q;
+  logic job_start_q;
+  logic job_active_q;
+
+  always_ff @(posedge clk) begin
+    slot_q <= cfg.cfg.slot[NUM_SLOTS-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_start_q  <= 1'b0;
+      job_active_q <= 1'b0;
+    end else begin
+      job_start_q  <= cfg.job_start;
+      job_active_q <= cfg.job_active;
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Input and working-set grant
   // -------------------------------------------------------------------------
@@ -94,15 +115,14 @@ module afl_in_color (
       .out_data (skid_item)
   );
 
-  assign in_cfg = cfg.cfg.slot[skid_item.quad.slot];
+  assign in_cfg = slot_q[skid_item.quad.slot[SlotIndexW-1:0]];
   assign needs_curve = in_cfg.ctrl.eotf_en || in_cfg.ctrl.tone_map_en;
   assign skid_take = advance && (!needs_curve || grant);
   assign acquire = skid_valid && skid_take && needs_curve;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      needs[s] = cfg.cfg.slot[s].ctrl.enable &&
-          (cfg.cfg.slot[s].ctrl.eotf_en || cfg.cfg.slot[s].ctrl.tone_map_en);
+      needs[s] = slot_q[s].ctrl.enable && (slot_q[s].ctrl.eotf_en || slot_q[s].ctrl.tone_map_en);
     end
   end
 
@@ -120,7 +140,7 @@ module afl_in_color (
 
     always_ff @(posedge clk) begin
       if (advance) begin
-        seg_cfg[k] <= cfg.cfg.slot[entering_slot[k]];
+        seg_cfg[k] <= slot_q[entering_slot[k][SlotIndexW-1:0]];
       end
     end
   end
@@ -177,8 +197,8 @@ module afl_in_color (
       .clk           (clk),
       .rst_n         (rst_n),
       .tbl           (tbl),
-      .job_start     (cfg.job_start),
-      .job_active    (cfg.job_active),
+      .job_start     (job_start_q),
+      .job_active    (job_active_q),
       .needs         (needs),
       .request       (skid_valid && needs_curve),
       .request_slot  (skid_item.quad.slot),
@@ -248,14 +268,14 @@ module afl_in_color (
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_tone[s] = cfg.cfg.slot[s].tm;
+      slot_tone[s] = slot_q[s].tm;
     end
   end
 
   afl_in_color_tone_setup u_tone_setup (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (cfg.job_start),
+      .start      (job_start_q),
       .tone       (slot_tone),
       .gap_inverse(gap_inverse)
   );
@@ -333,10 +353,10 @@ module afl_in_color (
   logic pre_rgb_en;
 
   for (genvar k = 0; k < Segments; k++) begin : g_pre_cfg
-    assign pre_mode[k] = cfg.cfg.slot[pre_side[k].quad.slot].ctrl.fp16_mode;
+    assign pre_mode[k] = slot_q[pre_side[k].quad.slot[SlotIndexW-1:0]].ctrl.fp16_mode;
   end
-  assign seg_cfg_domain_eotf = cfg.cfg.slot[pre_side[SEG_DOMAIN].quad.slot].ctrl.eotf_en;
-  assign pre_rgb_en = cfg.cfg.slot[pre_side[SEG_RGB].quad.slot].ctrl.bitp_csc1_en;
+  assign seg_cfg_domain_eotf = slot_q[pre_side[SEG_DOMAIN].quad.slot[SlotIndexW-1:0]].ctrl.eotf_en;
+  assign pre_rgb_en = slot_q[pre_side[SEG_RGB].quad.slot[SlotIndexW-1:0]].ctrl.bitp_csc1_en;
 
   // LMS to RGB noise thresholds of every slot, as FP16 magnitudes
   logic [NUM_SLOTS-1:0][14:0] rgb_threshold_q;
@@ -344,7 +364,7 @@ module afl_in_color (
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      rgb_threshold_q[s] <= noise_threshold_fp16(cfg.cfg.slot[s].bitp.noise_threshold);
+      rgb_threshold_q[s] <= noise_threshold_fp16(slot_q[s].bitp.noise_threshold);
     end
   end
 
@@ -379,11 +399,11 @@ module afl_in_color (
 
     always_ff @(posedge clk) begin
       if (advance) begin
-        yuv_matrix_q   <= cfg.cfg.slot[entering_slot[SEG_YUV]].fmt_mat;
-        lms_matrix_q   <= cfg.cfg.slot[entering_slot[SEG_LMS]].fitp_csc0;
-        ictcp_matrix_q <= cfg.cfg.slot[entering_slot[SEG_ICTCP]].fitp_csc1;
-        back_matrix_q  <= cfg.cfg.slot[entering_slot[SEG_LMS_BACK]].bitp_csc0;
-        rgb_matrix_q   <= cfg.cfg.slot[entering_slot[SEG_RGB]].bitp_csc1;
+        yuv_matrix_q   <= slot_q[entering_slot[SEG_YUV][SlotIndexW-1:0]].fmt_mat;
+        lms_matrix_q   <= slot_q[entering_slot[SEG_LMS][SlotIndexW-1:0]].fitp_csc0;
+        ictcp_matrix_q <= slot_q[entering_slot[SEG_ICTCP][SlotIndexW-1:0]].fitp_csc1;
+        back_matrix_q  <= slot_q[entering_slot[SEG_LMS_BACK][SlotIndexW-1:0]].bitp_csc0;
+        rgb_matrix_q   <= slot_q[entering_slot[SEG_RGB][SlotIndexW-1:0]].bitp_csc1;
       end
     end
 
