@@ -46,8 +46,8 @@ package afl_color_pkg;
   } afl_lut_set_t;
 
   localparam int unsigned LUT_LATENCY = 13;
-  localparam int unsigned MAT_FIXED_LATENCY = 5;
-  localparam int unsigned MAT_FLOAT_LATENCY = 9;
+  localparam int unsigned MAT_FIXED_LATENCY = 6;
+  localparam int unsigned MAT_FLOAT_LATENCY = 12;
   localparam int unsigned TONE_LATENCY = 42;
 
   // Header word of a curve to the header record, bases as running sums
