@@ -5,9 +5,9 @@ package afl_out_pkg;
   // Stage latencies, fixed whether a stage is enabled or bypassed. Each colour
   // stage module checks its figure against the shared arithmetic of
   // afl_color_pkg at elaboration.
-  localparam int unsigned OCSC0_LATENCY = 10;  // the float matrix and one stage of handling
+  localparam int unsigned OCSC0_LATENCY = 13;  // the float matrix and one stage of handling
   localparam int unsigned OETF_LATENCY = 15;
-  localparam int unsigned OCSC1_LATENCY = 5;
+  localparam int unsigned OCSC1_LATENCY = 6;
   localparam int unsigned HUB_LATENCY = 1;
   localparam int unsigned QUANT_LATENCY = 3;
   localparam int unsigned CHROMA_LATENCY = 2;
