@@ -233,10 +233,12 @@ module afl_in_color_tone
     end
   end
 
-  // Region settings of the item's slot, a clock ahead of their stage
-  logic [2:0][7:0] threshold_q;
-  logic [2:0][8:0] weight0_q;
-  logic [2:0][8:0] weight1_q;
+  // Region settings of the item's slot, a clock ahead of their stage. They
+  // are equal in every lane, and keep stops synthesis from merging the lanes'
+  // registers into one that drives the products of all four.
+  (* keep *) logic [2:0][7:0] threshold_q;
+  (* keep *) logic [2:0][8:0] weight0_q;
+  (* keep *) logic [2:0][8:0] weight1_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -281,15 +283,18 @@ module afl_in_color_tone
     end
   end
 
-  // Factor stage 2: region products
-  logic [2:0][25:0] linear_q;
-  logic [2:0][25:0] nonlinear_q;
+  // Factor stage 2: region products, ratio and excess in a 9-bit and an
+  // 8-bit part
+  logic [2:0][1:0][17:0] linear_q;
+  logic [2:0][1:0][17:0] nonlinear_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
       for (int r = 0; r < 3; r++) begin
-        linear_q[r] <= 26'(weight0_q[r]) * 26'(ratio_q);
-        nonlinear_q[r] <= 26'(weight1_q[r]) * 26'(excess_q[r]);
+        linear_q[r][0] <= 18'(weight0_q[r]) * 18'(ratio_q[8:0]);
+        linear_q[r][1] <= 18'(weight0_q[r]) * 18'(ratio_q[16:9]);
+        nonlinear_q[r][0] <= 18'(weight1_q[r]) * 18'(excess_q[r][8:0]);
+        nonlinear_q[r][1] <= 18'(weight1_q[r]) * 18'(excess_q[r][16:9]);
       end
     end
   end
@@ -301,7 +306,8 @@ module afl_in_color_tone
     if (en) begin
       for (int r = 0; r < 3; r++) begin
         logic [26:0] sum;
-        sum = 27'(linear_q[r]) + 27'(nonlinear_q[r]) + 27'd128;
+        sum = 27'(linear_q[r][0]) + (27'(linear_q[r][1]) << 9) + 27'(nonlinear_q[r][0]) +
+            (27'(nonlinear_q[r][1]) << 9) + 27'd128;
         factor_q[r] <= 19'(sum >> 8);
       end
     end
