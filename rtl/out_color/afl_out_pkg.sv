@@ -6,7 +6,7 @@ package afl_out_pkg;
   // stage module checks its figure against the shared arithmetic of
   // afl_color_pkg at elaboration.
   localparam int unsigned OCSC0_LATENCY = 10;  // the float matrix and one stage of handling
-  localparam int unsigned OETF_LATENCY = 15;
+  localparam int unsigned OETF_LATENCY = 21;
   localparam int unsigned OCSC1_LATENCY = 5;
   localparam int unsigned HUB_LATENCY = 1;
   localparam int unsigned QUANT_LATENCY = 3;

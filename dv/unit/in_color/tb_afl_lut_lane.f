@@ -7,6 +7,7 @@ rtl/common/macros/afl_macro_1r1w_model.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/afl_mul.sv
 rtl/common/color/afl_lut_lane.sv
 rtl/common/afl_ram_nr1w.sv
 rtl/common/color/afl_lut_bank.sv

@@ -45,10 +45,10 @@ package afl_color_pkg;
     logic [15:0] scale;         // FP16 factor of the inverse PQ scaling
   } afl_lut_set_t;
 
-  localparam int unsigned LUT_LATENCY = 13;
+  localparam int unsigned LUT_LATENCY = 19;
   localparam int unsigned MAT_FIXED_LATENCY = 5;
   localparam int unsigned MAT_FLOAT_LATENCY = 9;
-  localparam int unsigned TONE_LATENCY = 42;
+  localparam int unsigned TONE_LATENCY = 48;
 
   // Header word of a curve to the header record, bases as running sums
   function automatic afl_curve_hdr_t curve_header(input logic [47:0] word);

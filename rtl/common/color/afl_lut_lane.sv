@@ -2,10 +2,11 @@
 //
 // The lane turns its input into a segment, an entry index and a fraction,
 // reads the two neighbouring entries from a curve copy banked by entry index
-// modulo eight, and interpolates them. Code addresses take the fixed-point
-// value directly; light addresses first scale an FP32 value by the curve's
-// U0.32 normalization and split the result into octaves. Every mode has the
-// same latency, LUT_LATENCY, and the RAMs are read between stages 6 and 7.
+// modulo eight, and interpolates them. Light addresses first scale an FP32
+// value by the curve's U0.32 normalization, and code addresses wait beside
+// them, so the RAMs are read between stages 6 and 7 in every mode. Every wide
+// multiply is made of registered afl_mul partial products, and every add,
+// negate and normalizing shift of more than 32 bits is split over stages.
 //
 // The header must hold the item's curve at stage 1 for code addresses and at
 // stage 5 for light addresses; light-address curves are fixed for a job.
@@ -13,8 +14,7 @@
 // With SCALING the PQ and inverse PQ lanes also take transfer selection 2,
 // which replaces the curve by a scaling. The PQ scaling is the light address
 // itself shifted down, and the inverse PQ scaling is fed through the FP32
-// interpolation datapath as a difference times a fraction, so neither adds a
-// stage.
+// interpolation as a difference times a fraction, so neither adds a stage.
 module afl_lut_lane
   import afl_color_pkg::*;
 #(
@@ -40,9 +40,13 @@ module afl_lut_lane
 );
 
   localparam int unsigned FracW = ADDR == LUT_ADDR_CODE16 ? 12 : 20;
+  localparam int unsigned FracHalfW = FracW / 2;
   localparam int unsigned ValueW = ADDR == LUT_ADDR_CODE16 ? 16 : 24;
   localparam int unsigned IndexW = 11;
   localparam logic [IndexW-1:0] EndIndex = IndexW'(INTERVALS);
+  localparam int unsigned AddressStages = 4;
+  localparam int unsigned IndexStage = AddressStages + 1;
+  localparam int unsigned EntryStage = AddressStages + 4;
 
   typedef struct packed {
     logic             negate;
@@ -64,92 +68,134 @@ module afl_lut_lane
   address_t address_q4;
 
   if (ADDR == LUT_ADDR_LIGHT) begin : g_light
-    // Stage 1: decode and half products of significand and normalization
-    logic [39:0] low_q;
-    logic [39:0] high_q;
-    logic [7:0] exponent_q;
+    // Stage 1: decode and partial products of significand and normalization
+    logic [3:0][27:0] partial;
+    logic [3:0][27:0] partial_q;
+    logic [7:0] shift_q;
+    logic beyond_q;
     logic zero_q;
     logic inf_q;
-    address_t setting_q1;
-    address_t setting_q2;
-    address_t setting_q3;
-    logic [55:0] product_q;
-    logic [7:0] exponent_q2;
-    logic zero_q2;
-    logic inf_q2;
-    logic [31:0] scaled_q;
-    logic end_q3;
+    address_t setting_q[3];
+
+    for (genvar k = 0; k < 4; k++) begin : g_partial
+      logic [11:0] significand_part;
+      logic [15:0] norm_part;
+
+      assign significand_part = k >= 2 ? {1'b1, in_value[22:12]} : in_value[11:0];
+      assign norm_part = k % 2 == 1 ? set.norm[31:16] : set.norm[15:0];
+
+      afl_mul #(
+          .A_WIDTH(12),
+          .B_WIDTH(16)
+      ) u_mul (
+          .a      (significand_part),
+          .b      (norm_part),
+          .product(partial[k])
+      );
+    end
 
     always_ff @(posedge clk) begin
       if (en) begin
         logic nan;
         logic negative;
-        logic [23:0] significand;
         nan = in_value[30:23] == '1 && in_value[22:0] != '0;
         negative = in_value[31] && !nan;
         // A zero exponent clears the address below, so the leading one is
         // taken as set and no exponent decode reaches the multipliers.
-        significand = {1'b1, in_value[22:0]};
         zero_q <= nan || (negative && !set.mirror) || in_value[30:23] == '0;
         inf_q <= in_value[30:0] == FP32_POS_INF[30:0];
-        exponent_q <= in_value[30:23];
-        low_q <= 40'(significand) * 40'(set.norm[15:0]);
-        high_q <= 40'(significand) * 40'(set.norm[31:16]);
-        setting_q1 <= '0;
-        setting_q1.negate <= negative && set.mirror;
-        setting_q1.direct <= set.direct;
-        setting_q1.direct_round <= set.direct_round;
-        setting_q1.interp <= set.interp;
-        setting_q1.scaling <= SCALING && set.scaling;
-        setting_q1.last <= set.last;
+        shift_q <= 8'd150 - in_value[30:23];
+        beyond_q <= in_value[30:23] > 8'd150;
+        partial_q <= partial;
+        setting_q[0] <= '0;
+        setting_q[0].negate <= negative && set.mirror;
+        setting_q[0].direct <= set.direct;
+        setting_q[0].direct_round <= set.direct_round;
+        setting_q[0].interp <= set.interp;
+        setting_q[0].scaling <= SCALING && set.scaling;
+        setting_q[0].last <= set.last;
       end
     end
 
-    // Stage 2: product
+    // Stage 2: carry-save sum and the low half of the product. No column
+    // holds more than three partial products, so one adder row reduces them.
+    logic [55:28] first_q;
+    logic [55:28] second_q;
+    logic [27:0] product_low_q;
+    logic product_carry_q;
+    logic [7:0] shift_q2;
+    logic beyond_q2;
+    logic zero_q2;
+    logic inf_q2;
+
     always_ff @(posedge clk) begin
       if (en) begin
-        product_q <= 56'(high_q) * 56'(65536) + 56'(low_q);
-        exponent_q2 <= exponent_q;
+        logic [55:0] outer;
+        logic [55:0] middle;
+        logic [55:0] inner;
+        logic [55:0] sum;
+        logic [55:0] carry;
+        outer  = {partial_q[3], partial_q[0]};
+        middle = 56'(partial_q[2]) << 12;
+        inner  = 56'(partial_q[1]) << 16;
+        sum    = outer ^ middle ^ inner;
+        carry  = ((outer & middle) | (outer & inner) | (middle & inner)) << 1;
+        {product_carry_q, product_low_q} <= 29'(sum[27:0]) + 29'(carry[27:0]);
+        first_q <= sum[55:28];
+        second_q <= carry[55:28];
+        shift_q2 <= shift_q;
+        beyond_q2 <= beyond_q;
         zero_q2 <= zero_q;
         inf_q2 <= inf_q;
-        setting_q2 <= setting_q1;
+        setting_q[1] <= setting_q[0];
       end
     end
 
-    // Stage 3: U = floor(m F). Finite values in the pipeline stay below 2^16,
-    // so an exponent above 150 can only be reached by a wider value and is
-    // treated as the end.
+    // Stage 3: high half of the product
+    logic [55:0] product_q;
+    logic [7:0] shift_q3;
+    logic beyond_q3;
+    logic zero_q3;
+    logic inf_q3;
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        product_q <= {first_q + second_q + 28'(product_carry_q), product_low_q};
+        shift_q3 <= shift_q2;
+        beyond_q3 <= beyond_q2;
+        zero_q3 <= zero_q2;
+        inf_q3 <= inf_q2;
+        setting_q[2] <= setting_q[1];
+      end
+    end
+
+    // Stage 4: U = floor(m F), octave segment and position. Finite values in
+    // the pipeline stay below 2^16, so an exponent above 150 can only be
+    // reached by a wider value and is treated as the end.
     always_ff @(posedge clk) begin
       if (en) begin
         logic [55:0] shifted;
-        shifted = product_q >> (8'd150 - exponent_q2);
-        scaled_q <= zero_q2 ? '0 : shifted[31:0];
-        end_q3 <= !zero_q2 && (inf_q2 || exponent_q2 > 8'd150 || shifted[55:32] != '0);
-        setting_q3 <= setting_q2;
-      end
-    end
-
-    // Stage 4: octave segment and position
-    always_ff @(posedge clk) begin
-      if (en) begin
+        logic [31:0] scaled;
         logic [ 4:0] lead;
         // The leading one and the bits below the position are dropped.
         /* verilator lint_off UNUSEDSIGNAL */
         logic [31:0] normal;
         /* verilator lint_on UNUSEDSIGNAL */
-        lead = '0;
+        shifted = product_q >> shift_q3;
+        scaled  = zero_q3 ? '0 : shifted[31:0];
+        lead    = '0;
         for (int i = 17; i < 32; i++) begin
-          if (scaled_q[i]) begin
+          if (scaled[i]) begin
             lead = 5'(i);
           end
         end
-        normal = scaled_q << (5'd31 - lead);
-        address_q4 <= setting_q3;
-        address_q4.at_end <= end_q3;
-        address_q4.raw <= scaled_q;
-        if (scaled_q < 32'h0002_0000) begin
+        normal = scaled << (5'd31 - lead);
+        address_q4 <= setting_q[2];
+        address_q4.at_end <= !zero_q3 && (inf_q3 || beyond_q3 || shifted[55:32] != '0);
+        address_q4.raw <= scaled;
+        if (scaled < 32'h0002_0000) begin
           address_q4.segment  <= '0;
-          address_q4.position <= FracW'({scaled_q[16:0], 3'd0});
+          address_q4.position <= FracW'({scaled[16:0], 3'd0});
         end else begin
           address_q4.segment  <= 4'(lead - 5'd16);
           address_q4.position <= FracW'(normal[30:11]);
@@ -158,10 +204,9 @@ module afl_lut_lane
     end
 
   end else begin : g_code
-    // Stage 1: magnitude, segment and position
-    address_t address_q1;
-    address_t address_q2;
-    address_t address_q3;
+    // Stage 1: magnitude, segment and position, then wait for the light
+    // addresses
+    address_t address_q[AddressStages];
 
     always_ff @(posedge clk) begin
       if (en) begin
@@ -169,35 +214,33 @@ module afl_lut_lane
         logic [31:0] magnitude;
         negative  = in_value[31];
         magnitude = !negative ? in_value : set.mirror ? -in_value : '0;
-        address_q1.negate <= negative && set.mirror;
-        address_q1.at_end <= magnitude >= (32'd1 << ValueW);
-        address_q1.direct <= set.direct;
-        address_q1.direct_round <= set.direct_round;
-        address_q1.interp <= set.interp;
-        address_q1.scaling <= SCALING && set.scaling;
-        address_q1.scale <= set.scale;
-        address_q1.last <= set.last;
-        address_q1.segment <= magnitude[ValueW-1-:4];
-        address_q1.position <= magnitude[FracW-1:0];
-        address_q1.raw <= magnitude;
+        address_q[0].negate <= negative && set.mirror;
+        address_q[0].at_end <= magnitude >= (32'd1 << ValueW);
+        address_q[0].direct <= set.direct;
+        address_q[0].direct_round <= set.direct_round;
+        address_q[0].interp <= set.interp;
+        address_q[0].scaling <= SCALING && set.scaling;
+        address_q[0].scale <= set.scale;
+        address_q[0].last <= set.last;
+        address_q[0].segment <= magnitude[ValueW-1-:4];
+        address_q[0].position <= magnitude[FracW-1:0];
+        address_q[0].raw <= magnitude;
+        for (int s = 1; s < AddressStages; s++) begin
+          address_q[s] <= address_q[s-1];
+        end
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (en) begin
-        address_q2 <= address_q1;
-        address_q3 <= address_q2;
-        address_q4 <= address_q3;
-      end
-    end
+    assign address_q4 = address_q[AddressStages-1];
   end
 
   // -------------------------------------------------------------------------
   // Stage 5: index and fraction
   // -------------------------------------------------------------------------
   logic [IndexW-1:0] index_q;
-  logic [FracW-1:0] fraction_q;
-  // Only the sign and the last index are read after the index stage.
+  logic [FracW-1:0] fraction_q5;
+  // Only the sign, the last index and the scaling fields are read after the
+  // index stage.
   /* verilator lint_off UNUSEDSIGNAL */
   address_t address_q5;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -209,8 +252,8 @@ module afl_lut_lane
     assign lns  = header.lns[address_q4.segment];
     assign base = header.base[address_q4.segment];
   end else begin : g_header_early
-    logic [LNS_W-1:0] lns_q[3];
-    logic [BASE_W-1:0] base_q[3];
+    logic [LNS_W-1:0] lns_q[AddressStages];
+    logic [BASE_W-1:0] base_q[AddressStages];
     logic [3:0] early_segment;
     // Only the segment bits of the magnitude are read here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -224,26 +267,15 @@ module afl_lut_lane
       if (en) begin
         lns_q[0]  <= header.lns[early_segment];
         base_q[0] <= header.base[early_segment];
-        for (int s = 1; s < 3; s++) begin
+        for (int s = 1; s < AddressStages; s++) begin
           lns_q[s]  <= lns_q[s-1];
           base_q[s] <= base_q[s-1];
         end
       end
     end
 
-    // Stage 4 registers hold the item, one behind the copies above
-    logic [ LNS_W-1:0] lns_q4;
-    logic [BASE_W-1:0] base_q4;
-
-    always_ff @(posedge clk) begin
-      if (en) begin
-        lns_q4  <= lns_q[2];
-        base_q4 <= base_q[2];
-      end
-    end
-
-    assign lns  = lns_q4;
-    assign base = base_q4;
+    assign lns  = lns_q[AddressStages-1];
+    assign base = base_q[AddressStages-1];
   end
 
   always_ff @(posedge clk) begin
@@ -252,18 +284,21 @@ module afl_lut_lane
       logic [IndexW-1:0] index;
       scaled = (FracW + 7)'(address_q4.position) << lns;
       index  = IndexW'(base) + IndexW'(scaled >> FracW);
-      fraction_q <= address_q4.interp ? scaled[FracW-1:0] : '0;
+      fraction_q5 <= address_q4.interp ? scaled[FracW-1:0] : '0;
+      // Rounding a direct index adds one below the index bits, which is an
+      // increment of the index bits by the bit below them.
       if (address_q4.direct) begin
-        fraction_q <= '0;
+        fraction_q5 <= '0;
         if (ADDR == LUT_ADDR_LIGHT) begin
-          index = IndexW'(({1'b0, address_q4.raw} + (address_q4.direct_round ? 33'h80_0000 : '0)) >> 24);
+          index = IndexW'(address_q4.raw[31:24]) +
+              IndexW'(address_q4.direct_round && address_q4.raw[23]);
         end else begin
-          index = IndexW'((address_q4.raw + (address_q4.direct_round ? 32'd128 : '0)) >> 8);
+          index = address_q4.raw[18:8] + IndexW'(address_q4.direct_round && address_q4.raw[7]);
         end
       end
       index_q <= address_q4.at_end ? EndIndex : index;
       if (address_q4.at_end) begin
-        fraction_q <= '0;
+        fraction_q5 <= '0;
       end
       address_q5 <= address_q4;
     end
@@ -299,7 +334,7 @@ module afl_lut_lane
       pick_q6.first_end <= first == EndIndex;
       pick_q6.second_end <= second == EndIndex;
       pick_q6.same <= first == second;
-      fraction_q6 <= fraction_q;
+      fraction_q6 <= fraction_q5;
       negate_q6 <= address_q5.negate;
     end
   end
@@ -336,20 +371,25 @@ module afl_lut_lane
   end
 
   // -------------------------------------------------------------------------
-  // Stages 9 to 13: interpolation
+  // Stages 9 to 19: interpolation
   // -------------------------------------------------------------------------
   if (RESULT == LUT_RESULT_FP32) begin : g_float
     localparam int unsigned ExactW = 42;  // entry x 2^24, signed
+    localparam int unsigned DeltaLowW = ExactW / 2;
+    localparam int unsigned PieceW = ExactW / 3;
     localparam int unsigned SumW = ExactW + FracW + 2;
-    localparam int unsigned LeadW = $clog2(SumW);
+    localparam int unsigned SumLowW = SumW / 2;
+    localparam int unsigned FieldW = 64;
+    // Inverse PQ scaling: m S / 2^24 is m times the significand of S, placed
+    // by an exponent bias of E + 78 instead of the curve's 2^-44
+    localparam logic [7:0] CurveBias = 8'(127 - 24 - FracW);
 
-    // Stage 9: exact entries
-    logic signed [ExactW-1:0] exact0_q;
-    logic signed [ExactW-1:0] delta_q;
-    logic special_q9;
-    logic [ENTRY_W-1:0] entry0_q9;
-    logic [FracW-1:0] fraction_q9;
-    logic negate_q9;
+    typedef struct packed {
+      logic               special;
+      logic [ENTRY_W-1:0] entry0;
+      logic [7:0]         bias;
+      logic               negate;
+    } side_t;
 
     function automatic logic [ExactW-1:0] exact_magnitude(input logic [14:0] entry);
       if (entry[14:10] == '0) begin
@@ -358,171 +398,358 @@ module afl_lut_lane
       return ExactW'({1'b1, entry[9:0]}) << (entry[14:10] - 5'd1);
     endfunction
 
-    function automatic logic signed [ExactW-1:0] exact(input logic [ENTRY_W-1:0] entry);
-      logic [ExactW-1:0] magnitude;
-      magnitude = exact_magnitude(entry[14:0]);
-      return entry[15] ? -$signed(magnitude) : $signed(magnitude);
-    endfunction
-
-    // Inverse PQ scaling: m S / 2^24 is m times the significand of S, placed
-    // by an exponent bias of E + 78 instead of the curve's 2^-44
-    localparam logic [7:0] CurveBias = 8'(127 - 24 - FracW);
-
+    // Scaling fields beside the lookup, from the index stage to the entries
     logic scaling_q8;
     logic [15:0] scale_q8;
-    logic signed [ExactW-1:0] multiple_q8;
-    logic [7:0] bias_q9;
+    logic [27:0] multiple_q8;
 
     if (SCALING) begin : g_scaling
-      logic [1:0] scaling_q;
-      logic [1:0][15:0] scale_q;
-      logic [1:0][27:0] magnitude_q;
+      logic [EntryStage-IndexStage-1:0] scaling_q;
+      logic [EntryStage-IndexStage-1:0][15:0] scale_q;
+      logic [EntryStage-IndexStage-1:0][27:0] multiple_q;
 
       always_ff @(posedge clk) begin
         if (en) begin
-          logic signed [ExactW-1:0] multiple;
-          multiple = $signed(ExactW'(magnitude_q[1]));
-          scaling_q <= {scaling_q[0], address_q5.scaling};
-          scale_q <= {scale_q[0], address_q5.scale};
-          magnitude_q <= {magnitude_q[0], address_q5.raw[27:0]};
-          scaling_q8 <= scaling_q[1];
-          scale_q8 <= scale_q[1];
-          multiple_q8 <= scale_q[1][15] ? -multiple : multiple;
+          scaling_q[0]  <= address_q5.scaling;
+          scale_q[0]    <= address_q5.scale;
+          multiple_q[0] <= address_q5.raw[27:0];
+          for (int s = 1; s <= EntryStage - IndexStage - 1; s++) begin
+            scaling_q[s]  <= scaling_q[s-1];
+            scale_q[s]    <= scale_q[s-1];
+            multiple_q[s] <= multiple_q[s-1];
+          end
         end
       end
+
+      assign scaling_q8  = scaling_q[EntryStage-IndexStage-1];
+      assign scale_q8    = scale_q[EntryStage-IndexStage-1];
+      assign multiple_q8 = multiple_q[EntryStage-IndexStage-1];
     end else begin : g_no_scaling
       assign scaling_q8  = 1'b0;
       assign scale_q8    = '0;
       assign multiple_q8 = '0;
     end
 
+    // Stage 9: entry magnitudes, and the difference in carry-save form. A
+    // negative term is placed inverted and its +1 joins the sum: the first
+    // entry's at bit 0, the second entry's as the carry in of the next stage.
+    logic [ExactW-1:0] delta_sum_q;
+    logic [ExactW-1:0] delta_carry_q;
+    logic delta_one_q;
+    logic [ExactW-1:0] start_q;
+    logic start_one_q;
+    logic [FracW-1:0] fraction_q9;
+    side_t side_q9;
+
     always_ff @(posedge clk) begin
       if (en) begin
-        logic [ExactW-1:0] low_term;
+        logic [ExactW-1:0] magnitude0;
+        logic [ExactW-1:0] magnitude1;
+        logic sign0;
+        logic sign1;
         logic [ExactW-1:0] high_term;
-        // One add for both signs: -m is ~m + 1, so the two +1 join the sum
-        low_term  = exact_magnitude(entry0_q[14:0]) ^ {ExactW{!entry0_q[15]}};
-        high_term = exact_magnitude(entry1_q[14:0]) ^ {ExactW{entry1_q[15]}};
-        exact0_q <= exact(entry0_q);
-        delta_q <= high_term + low_term + ExactW'(entry1_q[15]) + ExactW'(!entry0_q[15]);
-        special_q9 <= entry0_q[14:10] == '1 || entry1_q[14:10] == '1;
-        entry0_q9 <= entry0_q;
+        logic [ExactW-1:0] low_term;
+        magnitude0 = exact_magnitude(entry0_q[14:0]);
+        magnitude1 = exact_magnitude(entry1_q[14:0]);
+        sign0 = entry0_q[15];
+        sign1 = entry1_q[15];
         fraction_q9 <= fraction_q8;
-        bias_q9 <= CurveBias;
+        side_q9.special <= entry0_q[14:10] == '1 || entry1_q[14:10] == '1;
+        side_q9.entry0 <= entry0_q;
+        side_q9.bias <= CurveBias;
+        // The scaling is a difference of m with the sign of S from 0.
         if (scaling_q8) begin
-          exact0_q <= '0;
-          delta_q <= multiple_q8;
-          special_q9 <= scale_q8[14:10] == '1;
-          entry0_q9 <= scale_q8;
+          magnitude0 = '0;
+          magnitude1 = ExactW'(multiple_q8);
+          sign0 = 1'b0;
+          sign1 = scale_q8[15];
           fraction_q9 <= FracW'({scale_q8[14:10] != '0, scale_q8[9:0]});
-          bias_q9 <= (scale_q8[14:10] == '0 ? 8'd1 : 8'(scale_q8[14:10])) + 8'd78;
+          side_q9.special <= scale_q8[14:10] == '1;
+          side_q9.entry0 <= scale_q8;
+          side_q9.bias <= (scale_q8[14:10] == '0 ? 8'd1 : 8'(scale_q8[14:10])) + 8'd78;
         end
-        negate_q9 <= negate_q8;
+        high_term = magnitude1 ^ {ExactW{sign1}};
+        low_term  = magnitude0 ^ {ExactW{!sign0}};
+        delta_sum_q <= high_term ^ low_term ^ ExactW'(!sign0);
+        delta_carry_q <= ((high_term & low_term) | ((high_term ^ low_term) & ExactW'(!sign0))) << 1;
+        delta_one_q <= sign1;
+        start_q <= magnitude0 ^ {ExactW{sign0}};
+        start_one_q <= sign0;
+        side_q9.negate <= negate_q8;
       end
     end
 
-    // Stage 10: half products of the difference and the fraction
-    logic signed [FracW+22:0] low_q;
-    logic signed [FracW+22:0] high_q;
-    logic signed [SumW-1:0] start_q;
-    logic special_q10;
-    logic [ENTRY_W-1:0] entry0_q10;
-    logic negate_q10;
-    logic [7:0] bias_q10;
+    // Stage 10: low half of the difference
+    logic [DeltaLowW-1:0] delta_low_q;
+    logic delta_low_carry_q;
+    logic [ExactW-1:DeltaLowW] delta_sum_q10;
+    logic [ExactW-1:DeltaLowW] delta_carry_q10;
+    logic [ExactW-1:0] start_q10;
+    logic start_one_q10;
+    logic [FracW-1:0] fraction_q10;
+    side_t side_q10;
 
     always_ff @(posedge clk) begin
       if (en) begin
-        low_q <= $signed({1'b0, delta_q[20:0]}) * $signed({1'b0, fraction_q9});
-        high_q <= $signed(delta_q[ExactW-1:21]) * $signed({1'b0, fraction_q9});
-        start_q <= SumW'(exact0_q) <<< FracW;
-        bias_q10 <= bias_q9;
-        special_q10 <= special_q9;
-        entry0_q10 <= entry0_q9;
-        negate_q10 <= negate_q9;
+        {delta_low_carry_q, delta_low_q} <= (DeltaLowW + 1)'(delta_sum_q[DeltaLowW-1:0]) +
+            (DeltaLowW + 1)'(delta_carry_q[DeltaLowW-1:0]) + (DeltaLowW + 1)'(delta_one_q);
+        delta_sum_q10 <= delta_sum_q[ExactW-1:DeltaLowW];
+        delta_carry_q10 <= delta_carry_q[ExactW-1:DeltaLowW];
+        start_q10 <= start_q;
+        start_one_q10 <= start_one_q;
+        fraction_q10 <= fraction_q9;
+        side_q10 <= side_q9;
       end
     end
 
-    // Stage 11: V
-    logic signed [SumW-1:0] sum_q;
-    logic special_q11;
-    logic [ENTRY_W-1:0] entry0_q11;
-    logic negate_q11;
-    logic [7:0] bias_q11;
+    // Stage 11: high half of the difference
+    logic [ExactW-1:0] delta_q;
+    logic [ExactW-1:0] start_q11;
+    logic start_one_q11;
+    logic [FracW-1:0] fraction_q11;
+    side_t side_q11;
 
     always_ff @(posedge clk) begin
       if (en) begin
-        sum_q <= start_q + (SumW'(high_q) <<< 21) + SumW'(low_q);
-        bias_q11 <= bias_q10;
-        special_q11 <= special_q10;
-        entry0_q11 <= entry0_q10;
-        negate_q11 <= negate_q10;
+        delta_q <= {
+          delta_sum_q10 + delta_carry_q10 + (ExactW - DeltaLowW)'(delta_low_carry_q), delta_low_q
+        };
+        start_q11 <= start_q10;
+        start_one_q11 <= start_one_q10;
+        fraction_q11 <= fraction_q10;
+        side_q11 <= side_q10;
       end
     end
 
-    // Stage 12: magnitude and leading one, the search beside the negate as in
-    // afl_mat34_float. The normalizing shift and the exponent are worked out
-    // here from the leading one, which leaves stage 13 the shift and the
-    // rounding.
-    logic [SumW-1:0] magnitude_q;
-    logic [LeadW-1:0] shift_q;
+    // Stage 12: partial products of the difference and the fraction, the
+    // difference in three pieces with the top one signed
+    logic [2:0][1:0][PieceW+FracHalfW-1:0] partial_q;
+    logic [ExactW-1:0] start_q12;
+    logic start_one_q12;
+    side_t side_q12;
+
+    for (genvar i = 0; i < 3; i++) begin : g_piece
+      for (genvar j = 0; j < 2; j++) begin : g_part
+        logic [PieceW+FracHalfW-1:0] product;
+
+        afl_mul #(
+            .A_WIDTH (PieceW),
+            .B_WIDTH (FracHalfW),
+            .A_SIGNED(i == 2)
+        ) u_mul (
+            .a      (delta_q[i*PieceW+:PieceW]),
+            .b      (fraction_q11[j*FracHalfW+:FracHalfW]),
+            .product(product)
+        );
+
+        always_ff @(posedge clk) begin
+          if (en) begin
+            partial_q[i][j] <= product;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        start_q12 <= start_q11;
+        start_one_q12 <= start_one_q11;
+        side_q12 <= side_q11;
+      end
+    end
+
+    // Stage 13: carry-save sum of the start and the partial products
+    logic [SumW-1:0] sum_first_q;
+    logic [SumW-1:0] sum_second_q;
+    side_t side_q13;
+
+    function automatic logic [1:0][SumW-1:0] compress(
+        input logic [SumW-1:0] a, input logic [SumW-1:0] b, input logic [SumW-1:0] c);
+      logic [1:0][SumW-1:0] result;
+      result[0] = a ^ b ^ c;
+      result[1] = ((a & b) | (a & c) | (b & c)) << 1;
+      return result;
+    endfunction
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        logic [7:0][SumW-1:0] term;
+        logic [1:0][SumW-1:0] level1a;
+        logic [1:0][SumW-1:0] level1b;
+        logic [1:0][SumW-1:0] level2a;
+        logic [1:0][SumW-1:0] level2b;
+        logic [1:0][SumW-1:0] level3;
+        logic [1:0][SumW-1:0] level4;
+        for (int i = 0; i < 3; i++) begin
+          for (int j = 0; j < 2; j++) begin
+            logic [SumW-1:0] extended;
+            extended = i == 2 ? SumW'($signed(partial_q[i][j])) : SumW'(partial_q[i][j]);
+            term[2*i+j] = extended << (i * PieceW + j * FracHalfW);
+          end
+        end
+        term[6] = SumW'($signed(start_q12)) << FracW;
+        term[7] = SumW'(start_one_q12) << FracW;
+        level1a = compress(term[0], term[1], term[2]);
+        level1b = compress(term[3], term[4], term[5]);
+        level2a = compress(level1a[0], level1a[1], level1b[0]);
+        level2b = compress(level1b[1], term[6], term[7]);
+        level3  = compress(level2a[0], level2a[1], level2b[0]);
+        level4  = compress(level3[0], level3[1], level2b[1]);
+        sum_first_q <= level4[0];
+        sum_second_q <= level4[1];
+        side_q13 <= side_q12;
+      end
+    end
+
+    // Stages 14 and 15: V and V - 1 in halves. The sum a + b + all ones is
+    // formed by one adder row, so -V comes out as the inverse of V - 1.
+    logic [SumLowW-1:0] value_low_q;
+    logic [SumLowW-1:0] less_low_q;
+    logic value_carry_q;
+    logic less_carry_q;
+    logic [SumW-1:SumLowW] value_first_q;
+    logic [SumW-1:SumLowW] value_second_q;
+    logic [SumW-1:SumLowW] less_first_q;
+    logic [SumW-1:SumLowW] less_second_q;
+    side_t side_q14;
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        logic [SumW-1:0] less_first;
+        logic [SumW-1:0] less_second;
+        less_first  = ~(sum_first_q ^ sum_second_q);
+        less_second = (sum_first_q | sum_second_q) << 1;
+        {value_carry_q, value_low_q} <= (SumLowW + 1)'(sum_first_q[SumLowW-1:0]) +
+            (SumLowW + 1)'(sum_second_q[SumLowW-1:0]);
+        {less_carry_q, less_low_q} <= (SumLowW + 1)'(less_first[SumLowW-1:0]) +
+            (SumLowW + 1)'(less_second[SumLowW-1:0]);
+        value_first_q <= sum_first_q[SumW-1:SumLowW];
+        value_second_q <= sum_second_q[SumW-1:SumLowW];
+        less_first_q <= less_first[SumW-1:SumLowW];
+        less_second_q <= less_second[SumW-1:SumLowW];
+        side_q14 <= side_q13;
+      end
+    end
+
+    logic [SumW-1:0] value_q;
+    logic [SumW-1:0] less_q;
+    side_t side_q15;
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        value_q <= {value_first_q + value_second_q + (SumW - SumLowW)'(value_carry_q), value_low_q};
+        less_q <= {less_first_q + less_second_q + (SumW - SumLowW)'(less_carry_q), less_low_q};
+        side_q15 <= side_q14;
+      end
+    end
+
+    // Stage 16: magnitude at the top of a 64-bit field, and its nonzero bytes
+    logic [FieldW-1:0] magnitude_q;
+    logic [7:0] byte_set_q;
+    logic sign_q16;
+    side_t side_q16;
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        logic [  SumW-1:0] absolute;
+        logic [FieldW-1:0] magnitude;
+        absolute  = value_q[SumW-1] ? ~less_q : value_q;
+        magnitude = FieldW'(absolute) << (FieldW - SumW);
+        magnitude_q <= magnitude;
+        for (int b = 0; b < 8; b++) begin
+          byte_set_q[b] <= magnitude[8*b+:8] != '0;
+        end
+        sign_q16 <= value_q[SumW-1];
+        side_q16 <= side_q15;
+      end
+    end
+
+    // Stage 17: coarse shift by whole bytes
+    logic [FieldW-1:0] coarse_q;
+    logic [2:0] lead_byte_q;
+    logic zero_q17;
+    logic sign_q17;
+    side_t side_q17;
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        logic [2:0] lead_byte;
+        lead_byte = '0;
+        for (int b = 1; b < 8; b++) begin
+          if (byte_set_q[b]) begin
+            lead_byte = 3'(b);
+          end
+        end
+        coarse_q <= magnitude_q << {3'd7 - lead_byte, 3'd0};
+        lead_byte_q <= lead_byte;
+        zero_q17 <= byte_set_q == '0;
+        sign_q17 <= sign_q16;
+        side_q17 <= side_q16;
+      end
+    end
+
+    // Stage 18: fine shift, exponent, round and sticky bits
     logic [7:0] exponent_q;
-    logic zero_q;
-    logic sign_q;
-    logic special_q12;
-    logic [ENTRY_W-1:0] entry0_q12;
-    logic negate_q12;
+    logic [22:0] mantissa_q;
+    logic round_q;
+    logic sticky_q;
+    logic zero_q18;
+    logic sign_q18;
+    // The bias has been spent.
+    /* verilator lint_off UNUSEDSIGNAL */
+    side_t side_q18;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     always_ff @(posedge clk) begin
       if (en) begin
-        logic [LeadW-1:0] lead;
-        logic power;
-        magnitude_q <= sum_q[SumW-1] ? SumW'(-sum_q) : SumW'(sum_q);
-        lead  = '0;
-        power = !sum_q[0];
-        for (int i = 0; i < SumW - 1; i++) begin
-          if (sum_q[i] != sum_q[i+1]) begin
-            lead = LeadW'(i);
-          end
-          if (sum_q[i] && !sum_q[i+1]) begin
-            power = 1'b0;
+        logic [2:0] lead_bit;
+        // The leading one is dropped.
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic [FieldW-1:0] normal;
+        /* verilator lint_on UNUSEDSIGNAL */
+        lead_bit = '0;
+        for (int i = 1; i < 8; i++) begin
+          if (coarse_q[FieldW-8+i]) begin
+            lead_bit = 3'(i);
           end
         end
-        if (sum_q[SumW-1] && power) begin
-          lead = lead + LeadW'(1);
-        end
-        shift_q <= LeadW'(SumW - 1) - lead;
-        exponent_q <= 8'(lead) + bias_q11;
-        zero_q <= sum_q == '0;
-        sign_q <= sum_q[SumW-1];
-        special_q12 <= special_q11;
-        entry0_q12 <= entry0_q11;
-        negate_q12 <= negate_q11;
+        normal = coarse_q << (3'd7 - lead_bit);
+        exponent_q <= 8'({lead_byte_q, lead_bit}) - 8'(FieldW - SumW) + side_q17.bias;
+        mantissa_q <= normal[FieldW-2-:23];
+        round_q <= normal[FieldW-25];
+        sticky_q <= normal[FieldW-26:0] != '0;
+        zero_q18 <= zero_q17;
+        sign_q18 <= sign_q17;
+        side_q18 <= side_q17;
       end
     end
 
-    // Stage 13: normalize, round to FP32 and mirror
+    // Stage 19: round to FP32 and mirror
     always_ff @(posedge clk) begin
       if (en) begin
-        logic [SumW-1:0] normal;
         logic [30:0] magnitude;
-        logic round_bit;
-        logic sticky;
         logic [31:0] result;
-        normal = magnitude_q << shift_q;
-        round_bit = normal[SumW-25];
-        sticky = normal[SumW-26:0] != '0;
-        magnitude = {exponent_q, normal[SumW-2-:23]};
-        magnitude = magnitude + 31'(round_bit && (sticky || magnitude[0]));
-        result = zero_q ? '0 : {sign_q, magnitude};
-        if (special_q12) begin
-          result = fp16_to_fp32(entry0_q12);
+        magnitude = {exponent_q, mantissa_q};
+        magnitude = magnitude + 31'(round_q && (sticky_q || magnitude[0]));
+        result = zero_q18 ? '0 : {sign_q18, magnitude};
+        if (side_q18.special) begin
+          result = fp16_to_fp32(side_q18.entry0);
         end
-        out_value <= {result[31] ^ negate_q12, result[30:0]};
+        out_value <= {result[31] ^ side_q18.negate, result[30:0]};
       end
     end
 
   end else begin : g_fixed
     localparam int unsigned ShiftW = RESULT == LUT_RESULT_P ? 12 : 20;
+    // P results carry eight more fraction bits than the entries.
+    localparam int unsigned StartShift = RESULT == LUT_RESULT_P ? ShiftW + 8 : ShiftW;
+    // Start, product and rounding half, signed
+    localparam int unsigned SumW = StartShift + ENTRY_W + 2;
+    localparam int unsigned StepW = SumW - ShiftW;
+    localparam bit PqScaling = SCALING && ADDR == LUT_ADDR_LIGHT;
+    localparam int unsigned MirrorW = PqScaling && StepW < 26 ? 27 : StepW + 1;
+    localparam int unsigned MirrorStage = 13;
+    localparam int unsigned LastStage = 19;
 
     // Stage 9: difference
     logic signed [16:0] delta_q;
@@ -539,45 +766,97 @@ module afl_lut_lane
       end
     end
 
-    // Stage 10: product, with the rounding half of the step
-    logic signed [FracW+17:0] product_q;
+    // Stage 10: partial products of the difference and the fraction halves
+    logic [16+FracHalfW:0] low;
+    logic [16+FracHalfW:0] high;
+    logic [16+FracHalfW:0] low_q;
+    logic [16+FracHalfW:0] high_q;
     logic [ENTRY_W-1:0] entry0_q10;
     logic negate_q10;
 
+    afl_mul #(
+        .A_WIDTH (17),
+        .B_WIDTH (FracHalfW),
+        .A_SIGNED(1'b1)
+    ) u_low (
+        .a      (delta_q),
+        .b      (fraction_q9[FracHalfW-1:0]),
+        .product(low)
+    );
+
+    afl_mul #(
+        .A_WIDTH (17),
+        .B_WIDTH (FracHalfW),
+        .A_SIGNED(1'b1)
+    ) u_high (
+        .a      (delta_q),
+        .b      (fraction_q9[FracW-1:FracHalfW]),
+        .product(high)
+    );
+
     always_ff @(posedge clk) begin
       if (en) begin
-        product_q  <= delta_q * $signed({1'b0, fraction_q9}) + (FracW + 18)'(1 << (ShiftW - 1));
+        low_q <= low;
+        high_q <= high;
         entry0_q10 <= entry0_q9;
         negate_q10 <= negate_q9;
       end
     end
 
-    // Stage 11: round the step and add the start
-    logic signed [31:0] value_q;
+    // Stage 11: carry-save sum of the start, the partial products and the
+    // rounding half of the step, and the carry out of the bits below the step
+    logic [SumW-1:ShiftW] first_q;
+    logic [SumW-1:ShiftW] second_q;
+    logic low_carry_q;
     logic negate_q11;
 
     always_ff @(posedge clk) begin
       if (en) begin
-        // A step is below 2^16, so its upper bits are sign.
+        logic [  SumW-1:0] low_term;
+        logic [  SumW-1:0] high_term;
+        logic [  SumW-1:0] start_term;
+        logic [  SumW-1:0] half_term;
+        logic [  SumW-1:0] sum1;
+        logic [  SumW-1:0] carry1;
+        logic [  SumW-1:0] sum2;
+        logic [  SumW-1:0] carry2;
+        // The carry of the low bits is all that is kept of them.
         /* verilator lint_off UNUSEDSIGNAL */
-        logic signed [FracW+17:0] step;
+        logic [ShiftW-1:0] low_bits;
         /* verilator lint_on UNUSEDSIGNAL */
-        step = product_q >>> ShiftW;
-        if (RESULT == LUT_RESULT_P) begin
-          value_q <= $signed({8'd0, entry0_q10, 8'd0}) + 32'(step);
-        end else begin
-          value_q <= $signed({16'd0, entry0_q10}) + 32'(step);
-        end
+        low_term = SumW'($signed(low_q));
+        high_term = SumW'($signed(high_q)) << FracHalfW;
+        start_term = SumW'(entry0_q10) << StartShift;
+        half_term = SumW'(1) << (ShiftW - 1);
+        sum1 = low_term ^ high_term ^ start_term;
+        carry1 = ((low_term & high_term) | (low_term & start_term) | (high_term & start_term)) << 1;
+        sum2 = sum1 ^ carry1 ^ half_term;
+        carry2 = ((sum1 & carry1) | (sum1 & half_term) | (carry1 & half_term)) << 1;
+        {low_carry_q, low_bits} <= (ShiftW + 1)'(sum2[ShiftW-1:0]) +
+            (ShiftW + 1)'(carry2[ShiftW-1:0]);
+        first_q <= sum2[SumW-1:ShiftW];
+        second_q <= carry2[SumW-1:ShiftW];
         negate_q11 <= negate_q10;
       end
     end
 
-    // PQ scaling: p = floor(U / 256), or 2^24 at the end, beside the lookup
-    logic scaling_q11;
-    logic signed [31:0] direct_q11;
+    // Stage 12: step and start
+    logic signed [StepW-1:0] value_q;
+    logic negate_q12;
 
-    if (SCALING && ADDR == LUT_ADDR_LIGHT) begin : g_scaling
-      localparam int unsigned Stages = 6;
+    always_ff @(posedge clk) begin
+      if (en) begin
+        value_q <= first_q + second_q + StepW'(low_carry_q);
+        negate_q12 <= negate_q11;
+      end
+    end
+
+    // PQ scaling: p = floor(U / 256), or 2^24 at the end, beside the lookup
+    logic scaling_q12;
+    logic signed [MirrorW-1:0] direct_q12;
+
+    if (PqScaling) begin : g_scaling
+      localparam int unsigned Stages = MirrorStage - 1 - IndexStage;
       logic [Stages-1:0] scaling_q;
       logic [Stages-1:0][24:0] direct_q;
 
@@ -590,24 +869,28 @@ module afl_lut_lane
         end
       end
 
-      assign scaling_q11 = scaling_q[Stages-1];
-      assign direct_q11  = 32'(direct_q[Stages-1]);
+      assign scaling_q12 = scaling_q[Stages-1];
+      assign direct_q12  = MirrorW'(direct_q[Stages-1]);
     end else begin : g_no_scaling
-      assign scaling_q11 = 1'b0;
-      assign direct_q11  = '0;
+      assign scaling_q12 = 1'b0;
+      assign direct_q12  = '0;
     end
 
-    // Stages 12 and 13: mirror
-    logic signed [31:0] value_q12;
+    // Stage 13: mirror, then wait for the FP32 results
+    logic signed [MirrorW-1:0] mirror_q[LastStage-MirrorStage+1];
 
     always_ff @(posedge clk) begin
       if (en) begin
-        logic signed [31:0] value;
-        value = scaling_q11 ? direct_q11 : value_q;
-        value_q12 <= negate_q11 ? -value : value;
-        out_value <= value_q12;
+        logic signed [MirrorW-1:0] value;
+        value = scaling_q12 ? direct_q12 : MirrorW'(value_q);
+        mirror_q[0] <= negate_q12 ? -value : value;
+        for (int s = 1; s <= LastStage - MirrorStage; s++) begin
+          mirror_q[s] <= mirror_q[s-1];
+        end
       end
     end
+
+    assign out_value = 32'(mirror_q[LastStage-MirrorStage]);
   end
 
 endmodule
