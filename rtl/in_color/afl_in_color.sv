@@ -323,7 +323,6 @@ module afl_in_color (
 
   // LUT settings of the items entering the LUT stages
   afl_lut_set_t eotf_set;
-  afl_lut_set_t fitp_set;
   afl_lut_set_t bitp_set;
 
   always_comb begin
@@ -333,12 +332,6 @@ module afl_in_color (
     eotf_set.direct = seg_cfg[SEG_EOTF].eotf.lut_mode == 2'd1;
     eotf_set.direct_round = seg_cfg[SEG_EOTF].eotf.direct_round;
     eotf_set.last = last_index({1'b0, seg_cfg[SEG_EOTF].eotf.valid_entries}, 11'd512);
-    fitp_set = '0;
-    fitp_set.mirror = seg_cfg[SEG_PQ].fitp.mirror;
-    fitp_set.interp = seg_cfg[SEG_PQ].fitp.interp;
-    fitp_set.last = 11'd512;
-    fitp_set.norm = seg_cfg[SEG_PQ].fitp_fp_norm;
-    fitp_set.scaling = seg_cfg[SEG_PQ].fitp.tfsel == 2'd2;
     bitp_set = '0;
     bitp_set.mirror = seg_cfg[SEG_LINEAR].bitp.mirror;
     bitp_set.interp = seg_cfg[SEG_LINEAR].bitp.interp;
@@ -408,6 +401,27 @@ module afl_in_color (
     end
 
     for (genvar c = 0; c < 3; c++) begin : g_channel
+      // PQ settings of this lane and channel. The normalization goes straight
+      // into the lane's first products, so each PQ lane loads its own copy as
+      // the item enters, and keep holds the copies apart.
+      (* keep *) afl_lut_set_t fitp_set_q;
+
+      always_ff @(posedge clk) begin
+        if (advance) begin
+          // Only the PQ settings are read.
+          /* verilator lint_off UNUSEDSIGNAL */
+          afl_slot_cfg_t entering;
+          /* verilator lint_on UNUSEDSIGNAL */
+          entering = slot_q[entering_slot[SEG_PQ][SlotIndexW-1:0]];
+          fitp_set_q <= '0;
+          fitp_set_q.mirror <= entering.fitp.mirror;
+          fitp_set_q.interp <= entering.fitp.interp;
+          fitp_set_q.last <= 11'd512;
+          fitp_set_q.norm <= entering.fitp_fp_norm;
+          fitp_set_q.scaling <= entering.fitp.tfsel == 2'd2;
+        end
+      end
+
       assign yuv_in[c] = seg_value[SEG_YUV][lane][c][CODE_W-1:0];
       assign computed[SEG_YUV][lane][c] = 32'($signed(yuv_out[c]));
       assign computed[SEG_ICTCP][lane][c] = 32'($signed(ictcp_out[c]));
@@ -445,7 +459,7 @@ module afl_in_color (
           .clk      (clk),
           .en       (advance),
           .in_value (seg_value[SEG_PQ][lane][c]),
-          .set      (fitp_set),
+          .set      (fitp_set_q),
           .header   (fitp_header[c]),
           .rd_addr  (fitp_rd_addr[lane][c]),
           .rd_data  (fitp_rd_data[lane][c]),
