@@ -946,7 +946,7 @@ buffer's ready. Each stage (``afl_in_color_stage``) holds the quad's record
 and values beside its arithmetic and, at its last register, takes either the
 computed color or the values that came in, so a bypassed stage costs no
 extra logic in the arithmetic and every stage has one latency. The chain is
-about 120 clocks deep. Delays of 13 clocks and more (EOTF, PQ, tone map and
+166 clocks deep. Delays of 13 clocks and more (EOTF, PQ, tone map and
 inverse PQ) wait in RAM delay buffers (``afl_delay_ram``), where every clock
 enable writes one row and reads the row written a fixed number of enables
 earlier. Each buffer is two RAMs side by side with their own pointer
@@ -956,17 +956,31 @@ an FP16 code with its upper half zero, so only its low 16 bits are carried.
 ===================== ========================= =======
 stage                 module                    clocks
 ===================== ========================= =======
-YUV to RGB            ``afl_mat34_fixed`` (20)  6
-EOTF                  ``afl_lut_lane``          14
-domain change         ``afl_fp16_from_code``    3
-RGB to LMS            ``afl_mat34_float``       10
-PQ                    ``afl_lut_lane``          14
-L'M'S' to ICtCp       ``afl_mat34_fixed`` (28)  6
-tone map              ``afl_in_color_tone``     43
-ICtCp to L'M'S'       ``afl_mat34_fixed`` (28)  6
-inverse PQ            ``afl_lut_lane``          14
-LMS to RGB            ``afl_mat34_float``       10
+YUV to RGB            ``afl_mat34_fixed`` (20)  7
+EOTF                  ``afl_lut_lane``          20
+domain change         ``afl_fp16_from_code``    8
+RGB to LMS            ``afl_mat34_float``       13
+PQ                    ``afl_lut_lane``          20
+L'M'S' to ICtCp       ``afl_mat34_fixed`` (28)  7
+tone map              ``afl_in_color_tone``     51
+ICtCp to L'M'S'       ``afl_mat34_fixed`` (28)  7
+inverse PQ            ``afl_lut_lane``          20
+LMS to RGB            ``afl_mat34_float``       13
 ===================== ========================= =======
+
+The unit registers the slot settings, ``job_start`` and ``job_active`` where
+they enter, and every stage reads its settings from those registers, so no
+configuration port reaches arithmetic or an address. The unit therefore sees
+each job a clock late, which no quad can notice. A job's settings hold still
+until it completes, and it completes only when every quad has left the
+block, so quads of two jobs are never in the unit at once.
+
+Registers that would drive the multipliers of several lanes are copied.
+Every lane has its own copy of each matrix, each PQ lane its own copy of the
+PQ settings (the normalization goes straight into the lane's first
+products), and the ICtCp matrix takes its operands from its own copy of the
+PQ segment's last register. The copies are marked ``keep`` so that synthesis
+does not merge them again.
 
 Number formats. We started with FP16 between the stages and 16-bit PQ
 values, and a quick NumPy estimate of the accuracy job (random 10-bit PQ
@@ -1078,7 +1092,7 @@ with nothing to prove about its error. The three region factors are formed
 in parallel and blended across the gaps with ``floor(2^24 / d)``, which
 ``afl_in_color_tone_setup`` works out for every slot bit by bit after each
 job start. The gaps themselves are registered in the clock after the start,
-so the division reads no configuration port, and the inverses are ready 27
+so the division reads no configuration port, and the inverses are ready 28
 clocks after the start. The chroma products are split in two halves like the
 matrices. The map keeps the matrices' two rules as well. The ratio and its
 excess over each region's threshold are registered before the region
@@ -1086,11 +1100,34 @@ products, and the difference of the two blended factors before the blend
 product. The rounding halves of the blend and chroma sums are added in the
 product stages, so each later stage holds a single add.
 
+Every product of the map wider than 16 x 18 bits is built from registered
+partial products of ``afl_mul``. The blend weight (gap times inverse) is a
+17 x 16 and a 17 x 9 product summed a clock later, which leaves it time
+before the blend needs it. The blend difference is split into 10-bit halves,
+and each chroma value into 14-bit halves times the factor's 10-bit and 9-bit
+parts. Their sums never carry through more than 31 bits in a stage. The low
+16 bits and the rounding half only give a carry of up to 3, which is
+registered beside the sum of the upper bits and added in the next stage.
+For example, the chroma sum takes the carry out of 16 bits of four partial
+products in one stage, and its 31-bit upper sum plus that carry in the next.
+The map takes 31 clocks more than the LUT lane (``TONE_LATENCY``, 50 with
+the 19-clock lane), two more than before the split.
+
+The item pipeline of the map carries the item's values, its region pick,
+the blend weight and its slot index, but no region settings. The weights and
+thresholds are selected by slot from the registered settings a clock before
+their stage, and the ratio mode at the ratio stage, which is valid because a
+job's settings hold still while any of its quads is in the unit.
+
 Domain change. ``afl_fp16_from_code`` extends the code-to-FP16 trick to
 signed 20-bit codes: three shifted copies of the magnitude give c / 65535 to
 within 2^-43, and because the quotient is an integer or repeats every 16 bits
 with both a zero and a one in each period, that is enough for correct
-rounding.
+rounding. The sum is formed in two adds of 21 and 20 bits after the negate,
+each in its own stage. Its leading one is found in 16-bit segments in the
+next stage, and the segment and the position within it give the exponent
+and a coarse shift by whole segments, followed by a fine shift of up to 15
+places and the rounding, each in its own stage (seven clocks in all).
 
 Warnings and handling. The FITP CSC0 and BITP CSC1 stages record their raw
 results for the lanes that carry pixels (not filled from the override) and
