@@ -117,11 +117,16 @@ module afl_lut_lane
       end
     end
 
-    // Stage 2: carry-save sum and the low half of the product. No column
+    // Stage 2: carry-save sum and the low part of the product. No column
     // holds more than three partial products, so one adder row reduces them.
-    logic [55:28] first_q;
-    logic [55:28] second_q;
-    logic [27:0] product_low_q;
+    // Synthesis builds adds as ripples of about 55 ps a bit, so the product is
+    // split where the carries of both parts run through about 22 bits: the
+    // low 12 bits come from one product alone, and the top 12 from one
+    // product and the carries.
+    localparam int unsigned LowW = 34;
+    logic [55:LowW] first_q;
+    logic [55:LowW] second_q;
+    logic [LowW-1:0] product_low_q;
     logic product_carry_q;
     logic [7:0] shift_q2;
     logic beyond_q2;
@@ -140,9 +145,10 @@ module afl_lut_lane
         inner  = 56'(partial_q[1]) << 16;
         sum    = outer ^ middle ^ inner;
         carry  = ((outer & middle) | (outer & inner) | (middle & inner)) << 1;
-        {product_carry_q, product_low_q} <= 29'(sum[27:0]) + 29'(carry[27:0]);
-        first_q <= sum[55:28];
-        second_q <= carry[55:28];
+        {product_carry_q, product_low_q} <= (LowW + 1)'(sum[LowW-1:0]) +
+            (LowW + 1)'(carry[LowW-1:0]);
+        first_q <= sum[55:LowW];
+        second_q <= carry[55:LowW];
         shift_q2 <= shift_q;
         beyond_q2 <= beyond_q;
         zero_q2 <= zero_q;
@@ -151,7 +157,7 @@ module afl_lut_lane
       end
     end
 
-    // Stage 3: high half of the product
+    // Stage 3: high part of the product
     logic [55:0] product_q;
     logic [7:0] shift_q3;
     logic beyond_q3;
@@ -160,7 +166,7 @@ module afl_lut_lane
 
     always_ff @(posedge clk) begin
       if (en) begin
-        product_q <= {first_q + second_q + 28'(product_carry_q), product_low_q};
+        product_q <= {first_q + second_q + (56 - LowW)'(product_carry_q), product_low_q};
         shift_q3 <= shift_q2;
         beyond_q3 <= beyond_q2;
         zero_q3 <= zero_q2;
@@ -378,7 +384,9 @@ module afl_lut_lane
     localparam int unsigned DeltaLowW = ExactW / 2;
     localparam int unsigned PieceW = ExactW / 3;
     localparam int unsigned SumW = ExactW + FracW + 2;
-    localparam int unsigned SumLowW = SumW / 2;
+    localparam int unsigned SumLowW = 26;
+    localparam int unsigned SumMidW = (SumW - SumLowW) / 2;
+    localparam int unsigned SumHighW = SumW - SumLowW - SumMidW;
     localparam int unsigned FieldW = 64;
     // Inverse PQ scaling: m S / 2^24 is m times the significand of S, placed
     // by an exponent bias of E + 78 instead of the curve's 2^-44
@@ -558,9 +566,13 @@ module afl_lut_lane
       end
     end
 
-    // Stage 13: carry-save sum of the start and the partial products
-    logic [SumW-1:0] sum_first_q;
-    logic [SumW-1:0] sum_second_q;
+    // Stage 13: carry-save sum of the start and the partial products, and the
+    // low part of V. Its carries start above the bits that only the lowest
+    // partial product reaches.
+    logic [SumLowW-1:0] value_low_q;
+    logic value_carry_q;
+    logic [SumW-1:SumLowW] sum_first_q;
+    logic [SumW-1:SumLowW] sum_second_q;
     side_t side_q13;
 
     function automatic logic [1:0][SumW-1:0] compress(
@@ -595,50 +607,53 @@ module afl_lut_lane
         level2b = compress(level1b[1], term[6], term[7]);
         level3  = compress(level2a[0], level2a[1], level2b[0]);
         level4  = compress(level3[0], level3[1], level2b[1]);
-        sum_first_q <= level4[0];
-        sum_second_q <= level4[1];
+        {value_carry_q, value_low_q} <= (SumLowW + 1)'(level4[0][SumLowW-1:0]) +
+            (SumLowW + 1)'(level4[1][SumLowW-1:0]);
+        sum_first_q <= level4[0][SumW-1:SumLowW];
+        sum_second_q <= level4[1][SumW-1:SumLowW];
         side_q13 <= side_q12;
       end
     end
 
-    // Stages 14 and 15: V and V - 1 in halves. The sum a + b + all ones is
-    // formed by one adder row, so -V comes out as the inverse of V - 1.
-    logic [SumLowW-1:0] value_low_q;
-    logic [SumLowW-1:0] less_low_q;
-    logic value_carry_q;
-    logic less_carry_q;
-    logic [SumW-1:SumLowW] value_first_q;
-    logic [SumW-1:SumLowW] value_second_q;
-    logic [SumW-1:SumLowW] less_first_q;
-    logic [SumW-1:SumLowW] less_second_q;
+    // Stages 14 to 16: the middle and high parts of V, and -V = ~V + 1 one
+    // part behind
+    logic [SumMidW-1:0] value_mid_q;
+    logic value_mid_carry_q;
+    logic [SumLowW-1:0] value_low_q14;
+    logic [SumLowW-1:0] negative_low_q;
+    logic negative_carry_q;
+    logic [SumW-1:SumW-SumHighW] sum_first_q14;
+    logic [SumW-1:SumW-SumHighW] sum_second_q14;
     side_t side_q14;
 
     always_ff @(posedge clk) begin
       if (en) begin
-        logic [SumW-1:0] less_first;
-        logic [SumW-1:0] less_second;
-        less_first  = ~(sum_first_q ^ sum_second_q);
-        less_second = (sum_first_q | sum_second_q) << 1;
-        {value_carry_q, value_low_q} <= (SumLowW + 1)'(sum_first_q[SumLowW-1:0]) +
-            (SumLowW + 1)'(sum_second_q[SumLowW-1:0]);
-        {less_carry_q, less_low_q} <= (SumLowW + 1)'(less_first[SumLowW-1:0]) +
-            (SumLowW + 1)'(less_second[SumLowW-1:0]);
-        value_first_q <= sum_first_q[SumW-1:SumLowW];
-        value_second_q <= sum_second_q[SumW-1:SumLowW];
-        less_first_q <= less_first[SumW-1:SumLowW];
-        less_second_q <= less_second[SumW-1:SumLowW];
+        {value_mid_carry_q, value_mid_q} <= (SumMidW + 1)'(sum_first_q[SumLowW+:SumMidW]) +
+            (SumMidW + 1)'(sum_second_q[SumLowW+:SumMidW]) + (SumMidW + 1)'(value_carry_q);
+        {negative_carry_q, negative_low_q} <= {1'b0, ~value_low_q} + (SumLowW + 1)'(1);
+        value_low_q14 <= value_low_q;
+        sum_first_q14 <= sum_first_q[SumW-1:SumW-SumHighW];
+        sum_second_q14 <= sum_second_q[SumW-1:SumW-SumHighW];
         side_q14 <= side_q13;
       end
     end
 
-    logic [SumW-1:0] value_q;
-    logic [SumW-1:0] less_q;
+    logic [SumHighW-1:0] value_high_q;
+    logic [SumMidW-1:0] value_mid_q15;
+    logic [SumLowW-1:0] value_low_q15;
+    logic [SumMidW-1:0] negative_mid_q;
+    logic [SumLowW-1:0] negative_low_q15;
+    logic negative_carry_q15;
     side_t side_q15;
 
     always_ff @(posedge clk) begin
       if (en) begin
-        value_q <= {value_first_q + value_second_q + (SumW - SumLowW)'(value_carry_q), value_low_q};
-        less_q <= {less_first_q + less_second_q + (SumW - SumLowW)'(less_carry_q), less_low_q};
+        value_high_q <= sum_first_q14 + sum_second_q14 + SumHighW'(value_mid_carry_q);
+        {negative_carry_q15, negative_mid_q} <= {1'b0, ~value_mid_q} +
+            (SumMidW + 1)'(negative_carry_q);
+        value_mid_q15 <= value_mid_q;
+        value_low_q15 <= value_low_q14;
+        negative_low_q15 <= negative_low_q;
         side_q15 <= side_q14;
       end
     end
@@ -651,15 +666,18 @@ module afl_lut_lane
 
     always_ff @(posedge clk) begin
       if (en) begin
-        logic [  SumW-1:0] absolute;
-        logic [FieldW-1:0] magnitude;
-        absolute  = value_q[SumW-1] ? ~less_q : value_q;
+        logic [SumHighW-1:0] negative_high;
+        logic [    SumW-1:0] absolute;
+        logic [  FieldW-1:0] magnitude;
+        negative_high = ~value_high_q + SumHighW'(negative_carry_q15);
+        absolute = value_high_q[SumHighW-1] ? {negative_high, negative_mid_q, negative_low_q15} :
+            {value_high_q, value_mid_q15, value_low_q15};
         magnitude = FieldW'(absolute) << (FieldW - SumW);
         magnitude_q <= magnitude;
         for (int b = 0; b < 8; b++) begin
           byte_set_q[b] <= magnitude[8*b+:8] != '0;
         end
-        sign_q16 <= value_q[SumW-1];
+        sign_q16 <= value_high_q[SumHighW-1];
         side_q16 <= side_q15;
       end
     end
@@ -804,26 +822,23 @@ module afl_lut_lane
     end
 
     // Stage 11: carry-save sum of the start, the partial products and the
-    // rounding half of the step, and the carry out of the bits below the step
-    logic [SumW-1:ShiftW] first_q;
-    logic [SumW-1:ShiftW] second_q;
+    // rounding half of the step, and the bits below the start added
+    logic [SumW-1:StartShift] first_q;
+    logic [SumW-1:StartShift] second_q;
+    logic [StartShift-1:0] low_q11;
     logic low_carry_q;
     logic negate_q11;
 
     always_ff @(posedge clk) begin
       if (en) begin
-        logic [  SumW-1:0] low_term;
-        logic [  SumW-1:0] high_term;
-        logic [  SumW-1:0] start_term;
-        logic [  SumW-1:0] half_term;
-        logic [  SumW-1:0] sum1;
-        logic [  SumW-1:0] carry1;
-        logic [  SumW-1:0] sum2;
-        logic [  SumW-1:0] carry2;
-        // The carry of the low bits is all that is kept of them.
-        /* verilator lint_off UNUSEDSIGNAL */
-        logic [ShiftW-1:0] low_bits;
-        /* verilator lint_on UNUSEDSIGNAL */
+        logic [SumW-1:0] low_term;
+        logic [SumW-1:0] high_term;
+        logic [SumW-1:0] start_term;
+        logic [SumW-1:0] half_term;
+        logic [SumW-1:0] sum1;
+        logic [SumW-1:0] carry1;
+        logic [SumW-1:0] sum2;
+        logic [SumW-1:0] carry2;
         low_term = SumW'($signed(low_q));
         high_term = SumW'($signed(high_q)) << FracHalfW;
         start_term = SumW'(entry0_q10) << StartShift;
@@ -832,10 +847,10 @@ module afl_lut_lane
         carry1 = ((low_term & high_term) | (low_term & start_term) | (high_term & start_term)) << 1;
         sum2 = sum1 ^ carry1 ^ half_term;
         carry2 = ((sum1 & carry1) | (sum1 & half_term) | (carry1 & half_term)) << 1;
-        {low_carry_q, low_bits} <= (ShiftW + 1)'(sum2[ShiftW-1:0]) +
-            (ShiftW + 1)'(carry2[ShiftW-1:0]);
-        first_q <= sum2[SumW-1:ShiftW];
-        second_q <= carry2[SumW-1:ShiftW];
+        {low_carry_q, low_q11} <= (StartShift + 1)'(sum2[StartShift-1:0]) +
+            (StartShift + 1)'(carry2[StartShift-1:0]);
+        first_q <= sum2[SumW-1:StartShift];
+        second_q <= carry2[SumW-1:StartShift];
         negate_q11 <= negate_q10;
       end
     end
@@ -846,7 +861,12 @@ module afl_lut_lane
 
     always_ff @(posedge clk) begin
       if (en) begin
-        value_q <= first_q + second_q + StepW'(low_carry_q);
+        // Only the bits above the fraction of the step are read.
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic [SumW-1:0] total;
+        /* verilator lint_on UNUSEDSIGNAL */
+        total = {first_q + second_q + (SumW - StartShift)'(low_carry_q), low_q11};
+        value_q <= total[SumW-1:ShiftW];
         negate_q12 <= negate_q11;
       end
     end
