@@ -946,7 +946,7 @@ buffer's ready. Each stage (``afl_in_color_stage``) holds the quad's record
 and values beside its arithmetic and, at its last register, takes either the
 computed color or the values that came in, so a bypassed stage costs no
 extra logic in the arithmetic and every stage has one latency. The chain is
-about 120 clocks deep. Delays of 13 clocks and more (EOTF, PQ, tone map and
+about 150 clocks deep. Delays of 13 clocks and more (EOTF, PQ, tone map and
 inverse PQ) wait in RAM delay buffers (``afl_delay_ram``), where every clock
 enable writes one row and reads the row written a fixed number of enables
 earlier. Each buffer is two RAMs side by side with their own pointer
@@ -957,14 +957,14 @@ an FP16 code with its upper half zero, so only its low 16 bits are carried.
 stage                 module                    clocks
 ===================== ========================= =======
 YUV to RGB            ``afl_mat34_fixed`` (20)  6
-EOTF                  ``afl_lut_lane``          14
+EOTF                  ``afl_lut_lane``          20
 domain change         ``afl_fp16_from_code``    3
 RGB to LMS            ``afl_mat34_float``       10
-PQ                    ``afl_lut_lane``          14
+PQ                    ``afl_lut_lane``          20
 L'M'S' to ICtCp       ``afl_mat34_fixed`` (28)  6
-tone map              ``afl_in_color_tone``     43
+tone map              ``afl_in_color_tone``     49
 ICtCp to L'M'S'       ``afl_mat34_fixed`` (28)  6
-inverse PQ            ``afl_lut_lane``          14
+inverse PQ            ``afl_lut_lane``          20
 LMS to RGB            ``afl_mat34_float``       10
 ===================== ========================= =======
 
@@ -1013,13 +1013,13 @@ old range, and its first stage was the unit's worst path.
 
 Segmented LUT lane. ``afl_lut_lane`` is shared by all five curves and the
 OETF. Code addresses take the segment from the top four bits; light
-addresses first form U = floor(m F) with a 24x32 multiply in two halves and
-find the octave with a leading-one search. The segment's size and first
-entry come from the channel header (``afl_lut_capture`` works out the first
-entries one segment per clock while the header is loaded). The lane reads
-both neighbours in one clock from a copy (``afl_lut_bank``) that keeps entry
-i in RAM i mod 8 at word i / 8 and the end entry (512 or 1,024) in a
-register. Each of these RAMs is 64 or 128 words of 16 bits, small enough to
+addresses first form U = floor(m F) with a 24x32 multiply in four partial
+products and find the octave with a leading-one search. The segment's size
+and first entry come from the channel header (``afl_lut_capture`` works out
+the first entries one segment per clock while the header is loaded). The
+lane reads both neighbours in one clock from a copy (``afl_lut_bank``) that
+keeps entry i in RAM i mod 8 at word i / 8 and the end entry (512 or 1,024)
+in a register. Each of these RAMs is 64 or 128 words of 16 bits, small enough to
 be flops, so instead of the copy per lane and channel of the plan we keep one
 copy per channel and give its flop arrays a read port per lane
 (``afl_ram_nr1w``). A read port is a word multiplexer, far cheaper than three
@@ -1030,8 +1030,55 @@ single entries in whatever order the table reads return (bursts are
 reordered by ID, and the first version, which gathered groups of eight, lost
 the entries of groups split across two bursts), and a working-set copy
 writes all eight RAMs at once. Interpolation is a subtract, a multiply by
-the fraction and an add; FP16 curves interpolate exactly in integers and
-round once to FP32. Every mode has the same 13-clock latency.
+the fraction and an add, and FP16 curves interpolate exactly in integers and
+round once to FP32.
+
+Every mode has the same latency of 19 clocks, and the RAMs are read between
+stages 6 and 7 whatever the address. Every multiply wider than 16 x 18 bits
+is made of ``afl_mul`` partial products that are registered before they are
+summed, and the normalization of an FP32 result has stages of its own.
+Synthesis builds adds as ripples of full adders at about 55 ps a bit, and a
+28-bit add alone filled the clock in the first trial, so we split every wide
+add where its carries run through at most 24 bits. Bits that only one
+operand reaches carry nothing and do not count. The table shows the two
+longest parts, a light address and an FP32 result. A code address is formed
+in stage 1 and waits three clocks, and P and code results are ready at stage
+13 and wait six.
+
+===== ================================================= ==========================
+stage light address, then FP32 result                   longest step
+===== ================================================= ==========================
+1     four 12 x 16 partial products of significand and  12 x 16 multiply
+      normalization
+2     one carry-save row, low 34 bits of the product    22-bit carry
+3     high 22 bits of the product                       22-bit carry
+4     U by the exponent, octave and position            56-bit and 32-bit shifts
+5     index and fraction                                11-bit add
+6     neighbours and bank addresses                     11-bit compare
+7     RAM read
+8     entries
+9     entry magnitudes, difference in carry-save form   one carry-save row
+10    low half of the difference                        21-bit add
+11    high half of the difference                       21-bit add
+12    six partial products, three 14-bit pieces of the  14 x 10 multiply
+      difference by two halves of the fraction
+13    carry-save sum of the start and the products,     four carry-save rows,
+      low 26 bits of V                                  20-bit carry
+14    middle bits of V, low bits of -V                  26-bit increment
+15    high bits of V, middle bits of -V                 19-bit add
+16    high bits of -V, magnitude and its nonzero bytes  19-bit increment
+17    shift by whole bytes                              64-bit shift
+18    shift by bits, exponent, round and sticky bits    64-bit shift, 8-bit add
+19    rounding, special values and mirror               31-bit increment
+===== ================================================= ==========================
+
+The negate of a negative V runs one part behind the sum, so it costs no
+stage of its own. The leading one is then found on the magnitude, first the
+byte and after the coarse shift the bit. P and code results take a 17-bit
+difference in stage 9, two 17 x 10 partial products in stage 10, and in
+stage 11 a carry-save sum of the products, the start and the rounding half,
+whose low 20 bits are added there. Stage 12 adds the rest, and stage 13
+mirrors.
 
 The PQ and inverse PQ lanes are built with ``SCALING``, which adds the
 direct transfer selection (``FitpLutTfsel`` or ``BitpLutTfsel`` 2) without a
@@ -1044,7 +1091,31 @@ multiply gives m times that significand exactly. The exponent bias of the
 final rounding, normally the constant for 2^-44, becomes E + 78 for the
 exponent field E of S (1 for a subnormal). A non-finite S takes the path of a
 non-finite entry and is widened. The only new logic on an existing path is a
-2:1 select in stage 9 of the FP32 lane and in stage 12 of the P lane.
+2:1 select in stage 9 of the FP32 lane and in stage 13 of the P lane.
+
+The lanes were also synthesized alone, one of each kind with its curve copy
+and registered inputs (``syn/afl_syn_lut_lane.sv``, ``make
+synth-large-lut_lane``). With ``SYNTH_KEEP=afl_ram_nr1w`` the run builds the
+partial products once for all their places, as the input colour run does,
+and reports the timing of the whole. Both forms meet the clock. The netlist
+figures come from high fan-out registers that are not yet buffered (the
+exponent's shift amount, and the fraction and difference registers at the
+partial products).
+
+======= ========== ============ ========== ====== ==================================================================================
+commit  slack (ps) netlist (ps) area (um2) flops  latest path by the estimate (start to end)
+======= ========== ============ ========== ====== ==================================================================================
+b62d257 -3         -192         31,839     57,922 g_lane[0].u_lane.g_float.value_second_q[28] to g_lane[0].u_lane.g_float.value_q[55]
+a4e7bd1 2          -133         31,707     57,684 in_value_q[142] to g_lane[4].u_lane.g_light.partial_q[111]
+a4e7bd1 48 (kept)  -482         31,700     57,684 g_lane[2].u_lane.g_fixed.delta_q[0] to g_lane[2].u_lane.g_fixed.high_q[26]
+======= ========== ============ ========== ====== ==================================================================================
+
+The first row was run with the wrapper of a4e7bd1 on the lane with 28-bit
+and 32-bit adds, which 28c2856 splits. The row marked kept is the run
+with ``SYNTH_KEEP=afl_ram_nr1w``. In the second row synthesis reports that a
+build for speed would have about 594 ps to spare, so the 2 ps are what it
+left after trading time for area. Most of the flops (49,152) are the flop
+arrays of the five curve copies.
 
 Curve store. EOTF and tone curves differ per slot, and the lanes can only
 read small copies, so ``afl_in_color_curves`` keeps every slot's curves in
