@@ -956,16 +956,16 @@ an FP16 code with its upper half zero, so only its low 16 bits are carried.
 ===================== ========================= =======
 stage                 module                    clocks
 ===================== ========================= =======
-YUV to RGB            ``afl_mat34_fixed`` (20)  6
+YUV to RGB            ``afl_mat34_fixed`` (20)  7
 EOTF                  ``afl_lut_lane``          14
 domain change         ``afl_fp16_from_code``    3
-RGB to LMS            ``afl_mat34_float``       10
+RGB to LMS            ``afl_mat34_float``       13
 PQ                    ``afl_lut_lane``          14
-L'M'S' to ICtCp       ``afl_mat34_fixed`` (28)  6
+L'M'S' to ICtCp       ``afl_mat34_fixed`` (28)  7
 tone map              ``afl_in_color_tone``     43
-ICtCp to L'M'S'       ``afl_mat34_fixed`` (28)  6
+ICtCp to L'M'S'       ``afl_mat34_fixed`` (28)  7
 inverse PQ            ``afl_lut_lane``          14
-LMS to RGB            ``afl_mat34_float``       10
+LMS to RGB            ``afl_mat34_float``       13
 ===================== ========================= =======
 
 Number formats. We started with FP16 between the stages and 16-bit PQ
@@ -979,30 +979,49 @@ in the PQ domain bring the same estimate to 99.998 %, so that is what the
 specification uses. FP16 remains the format of the blender and of every
 warning.
 
-Matrices. Both matrices keep to two rules that synthesis needs at 600 MHz:
-every multiplier takes both operands straight from registers, and every add
-of 32 bits or more sits alone in its stage. ``afl_mat34_fixed`` splits each
-S5.16 coefficient into a signed upper and an unsigned lower half, so a
-product is two multiplies of at most 28 x 17 bits. The next stage reduces
-the six half products, the offset and the rounding half to a sum and a carry
-word, the two stages after it add the low and then the high half, and the
-last one saturates by comparing the bits above the result's sign with the
-sign. In input colour its operands come from the item's value register and
-from the lane's own copy of the matrix. ``afl_mat34_float`` spends its first stage on
-the coefficient magnitudes (a 32-bit negate each) and on decoding the
-inputs. It then multiplies the 24-bit significand by the coefficient
-magnitude in two halves and places each product in a 94-bit accumulator in
-units of 2^-60, which holds every value that can reach it exactly (curve
-results are multiples of 2^-44 and below 2^16). A negative term is placed
-inverted and its +1 joins the carry-save sum of the next stage, and the
-94-bit add is again split over two stages. The stage after the sum negates
-a negative sum, and beside it finds the leading one on the sum itself. That
-is the highest bit that differs from the bit above it, one place higher
-when the sum is a power of two negated (for example -8 is ...11000, whose
-highest change is bit 2, while 8 has its leading one at bit 3). A
-normalizing shift and one rounding, to FP32 or FP16, follow. Synthesis
-placed a single 54-bit and a 94-bit add on the worst paths of the colour
-units before these splits.
+Matrices. Both matrices keep to three rules that synthesis needs at
+600 MHz: every multiply wider than 16 x 18 bits is built from partial
+products of ``afl_mul`` that are registered before they are summed, no carry
+chain in a stage is longer than 32 bits, and the leading-one search and the
+normalizing shift of a wide sum get stages of their own. Only the latency
+changed when they were brought under these rules, and every result stayed
+the same bit for bit.
+
+``afl_mat34_fixed`` registers its inputs and coefficients first. It splits
+each input into an unsigned lower and a signed upper half (10 and 10 bits for
+codes, 14 and 14 for P values) and each S5.16 coefficient into an unsigned
+lower and a signed upper 16-bit half, so a product is four partial products
+of at most 14 x 16 bits. The next stage reduces the twelve partial products
+of a row, the offset and the rounding half to a sum and a carry word, the
+two stages after it add the low and then the high half (27 or 31 bits each),
+and the last one saturates by comparing the bits above the result's sign
+with the sign. It takes 6 clocks.
+
+``afl_mat34_float`` spends its first stage on the coefficient magnitudes (a
+32-bit negate each), on decoding the inputs and on the direction and size of
+each input's placing shift. Zero, NaN and infinite inputs get a zero
+significand there. The significand is split in two 12-bit halves and the
+coefficient magnitude in two 16-bit halves, and the four partial products are
+summed over the next two stages, the 44 bits above the lowest partial product
+in two 22-bit halves. The second of these stages also places the product in a
+94-bit accumulator in units of 2^-60, which holds every value that can reach
+it exactly (curve results are multiples of 2^-44 and below 2^16). A negative
+term is placed inverted and its +1 joins the carry-save sum of the next
+stage. The carry-save sum is then added in four segments of at most 26 bits,
+one per stage, with the carry registered between them. Beside it the same
+segments add the inverted sum and carry words plus two, which gives the
+negated sum without a wide negate, and the stage after the last segment
+picks the magnitude by the sign of the sum. Note that a negated segment can
+carry two into the next one (when both inverted words of the segment are all
+ones), so that carry is two bits wide. That stage also finds the highest one
+of each segment. The next stage picks the highest segment that holds a one
+and shifts the magnitude left by a multiple of 16, and the one after shifts
+by the rest. A single rounding to FP32 or FP16 follows. The FP32 overflow
+test is made on the value before its rounding increment (either the value
+reaches 65520 or it is one below and rounds up), so the compare runs beside
+the increment. It takes 12 clocks. Before these rules, synthesis placed a
+54-bit and a 94-bit add, and later the 101-bit negate, on the worst paths of
+the colour units.
 
 The LMS to RGB matrix is built with a wider accumulator (``WIDE_INPUT``):
 101 bits in units of 2^-64. The direct inverse PQ scaling can hand it
