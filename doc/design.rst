@@ -1023,6 +1023,26 @@ the increment. It takes 12 clocks. Before these rules, synthesis placed a
 54-bit and a 94-bit add, and later the 101-bit negate, on the worst paths of
 the colour units.
 
+Each matrix kind was also synthesized alone, behind ``syn/afl_syn_mat34_float.sv``
+(an FP32 matrix and a wide FP16 one on the same ports) and
+``syn/afl_syn_mat34_fixed.sv`` (28-bit components), at a4ba17d:
+
+=========================== ========== ============ ========== ====== =======================================================
+make target                 slack (ps) netlist (ps) area (um2) flops  latest path by the estimate (start to end)
+=========================== ========== ============ ========== ====== =======================================================
+``synth-large-mat34_float`` 34         -658         14,244     15,241 ``en`` to u_fp16.term_q[0][1][19]
+``synth-large-mat34_fixed`` 16         -81          3,743      2,795  u_matrix.bypass_q[72] to u_matrix.high_high_q[2][2][28]
+=========================== ========== ============ ========== ====== =======================================================
+
+The float matrices' latest path starts at the wrapper's clock enable port,
+which carries the whole port delay and drives every register. The fixed
+matrix's is a 14 x 16 partial product from the input register, which
+synthesis merged with the first bypass register. The netlist figures are
+the unbuffered fan-out of the input registers into the partial products
+(the two float matrices share their first stage in this wrapper, so each of
+those registers drives twice as many multipliers as in a unit). The
+segment adds are on none of the paths that the runs report.
+
 The LMS to RGB matrix is built with a wider accumulator (``WIDE_INPUT``):
 101 bits in units of 2^-64. The direct inverse PQ scaling can hand it
 multiples of 2^-48 (a subnormal ``BitpLutFpScale``) and values up to 2^19 (a
