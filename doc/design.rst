@@ -1025,14 +1025,17 @@ the colour units.
 
 Each matrix kind was also synthesized alone, behind ``syn/afl_syn_mat34_float.sv``
 (an FP32 matrix and a wide FP16 one on the same ports) and
-``syn/afl_syn_mat34_fixed.sv`` (28-bit components), at a4ba17d:
+``syn/afl_syn_mat34_fixed.sv`` (28-bit components), at a4ba17d and, with
+the same wrappers, on the matrices before the change (217dcba):
 
-=========================== ========== ============ ========== ====== =======================================================
-make target                 slack (ps) netlist (ps) area (um2) flops  latest path by the estimate (start to end)
-=========================== ========== ============ ========== ====== =======================================================
-``synth-large-mat34_float`` 34         -658         14,244     15,241 ``en`` to u_fp16.term_q[0][1][19]
-``synth-large-mat34_fixed`` 16         -81          3,743      2,795  u_matrix.bypass_q[72] to u_matrix.high_high_q[2][2][28]
-=========================== ========== ============ ========== ====== =======================================================
+=========================== ======= ========== ============ ========== ====== =======================================================
+make target                 commit  slack (ps) netlist (ps) area (um2) flops  latest path by the estimate (start to end)
+=========================== ======= ========== ============ ========== ====== =======================================================
+``synth-large-mat34_float`` 217dcba 36         -86          9,028      8,455  u_fp32.value_q[1] to u_fp32.high_q[159]
+``synth-large-mat34_float`` a4ba17d 34         -658         14,244     15,241 ``en`` to u_fp16.term_q[0][1][19]
+``synth-large-mat34_fixed`` 217dcba 3          -229         3,098      2,038  ``in_value[19]`` to u_matrix.low_q[0][0][43]
+``synth-large-mat34_fixed`` a4ba17d 16         -81          3,743      2,795  u_matrix.bypass_q[72] to u_matrix.high_high_q[2][2][28]
+=========================== ======= ========== ============ ========== ====== =======================================================
 
 The float matrices' latest path starts at the wrapper's clock enable port,
 which carries the whole port delay and drives every register. The fixed
@@ -1041,7 +1044,13 @@ synthesis merged with the first bypass register. The netlist figures are
 the unbuffered fan-out of the input registers into the partial products
 (the two float matrices share their first stage in this wrapper, so each of
 those registers drives twice as many multipliers as in a unit). The
-segment adds are on none of the paths that the runs report.
+segment adds are on none of the paths that the runs report. Both kinds
+met the clock alone before the change as well, so these runs show only that
+no path inside the matrices misses, not what the units will reach. The new
+stages cost 58 % more area and 80 % more flops in the float matrices and
+21 % and 37 % in the fixed matrix. By a count of the registers in the RTL,
+most of the float matrix's new flops hold the four add stages and the
+partial products.
 
 The LMS to RGB matrix is built with a wider accumulator (``WIDE_INPUT``):
 101 bits in units of 2^-64. The direct inverse PQ scaling can hand it
