@@ -993,30 +993,78 @@ in the PQ domain bring the same estimate to 99.998 %, so that is what the
 specification uses. FP16 remains the format of the blender and of every
 warning.
 
-Matrices. Both matrices keep to two rules that synthesis needs at 600 MHz:
-every multiplier takes both operands straight from registers, and every add
-of 32 bits or more sits alone in its stage. ``afl_mat34_fixed`` splits each
-S5.16 coefficient into a signed upper and an unsigned lower half, so a
-product is two multiplies of at most 28 x 17 bits. The next stage reduces
-the six half products, the offset and the rounding half to a sum and a carry
-word, the two stages after it add the low and then the high half, and the
-last one saturates by comparing the bits above the result's sign with the
-sign. In input colour its operands come from the item's value register and
-from the lane's own copy of the matrix. ``afl_mat34_float`` spends its first stage on
-the coefficient magnitudes (a 32-bit negate each) and on decoding the
-inputs. It then multiplies the 24-bit significand by the coefficient
-magnitude in two halves and places each product in a 94-bit accumulator in
-units of 2^-60, which holds every value that can reach it exactly (curve
-results are multiples of 2^-44 and below 2^16). A negative term is placed
-inverted and its +1 joins the carry-save sum of the next stage, and the
-94-bit add is again split over two stages. The stage after the sum negates
-a negative sum, and beside it finds the leading one on the sum itself. That
-is the highest bit that differs from the bit above it, one place higher
-when the sum is a power of two negated (for example -8 is ...11000, whose
-highest change is bit 2, while 8 has its leading one at bit 3). A
-normalizing shift and one rounding, to FP32 or FP16, follow. Synthesis
-placed a single 54-bit and a 94-bit add on the worst paths of the colour
-units before these splits.
+Matrices. Both matrices keep to three rules that synthesis needs at
+600 MHz: every multiply wider than 16 x 18 bits is built from partial
+products of ``afl_mul`` that are registered before they are summed, no carry
+chain in a stage is longer than 32 bits, and the leading-one search and the
+normalizing shift of a wide sum get stages of their own. Only the latency
+changed when they were brought under these rules, and every result stayed
+the same bit for bit.
+
+``afl_mat34_fixed`` registers its inputs and coefficients first. It splits
+each input into an unsigned lower and a signed upper half (10 and 10 bits for
+codes, 14 and 14 for P values) and each S5.16 coefficient into an unsigned
+lower and a signed upper 16-bit half, so a product is four partial products
+of at most 14 x 16 bits. The next stage reduces the twelve partial products
+of a row, the offset and the rounding half to a sum and a carry word, the
+two stages after it add the low and then the high half (27 or 31 bits each),
+and the last one saturates by comparing the bits above the result's sign
+with the sign. It takes 6 clocks.
+
+``afl_mat34_float`` spends its first stage on the coefficient magnitudes (a
+32-bit negate each), on decoding the inputs and on the direction and size of
+each input's placing shift. Zero, NaN and infinite inputs get a zero
+significand there. The significand is split in two 12-bit halves and the
+coefficient magnitude in two 16-bit halves, and the four partial products are
+summed over the next two stages, the 44 bits above the lowest partial product
+in two 22-bit halves. The second of these stages also places the product in a
+94-bit accumulator in units of 2^-60, which holds every value that can reach
+it exactly (curve results are multiples of 2^-44 and below 2^16). A negative
+term is placed inverted and its +1 joins the carry-save sum of the next
+stage. The carry-save sum is then added in four segments of at most 26 bits,
+one per stage, with the carry registered between them. Beside it the same
+segments add the inverted sum and carry words plus two, which gives the
+negated sum without a wide negate, and the stage after the last segment
+picks the magnitude by the sign of the sum. Note that a negated segment can
+carry two into the next one (when both inverted words of the segment are all
+ones), so that carry is two bits wide. That stage also finds the highest one
+of each segment. The next stage picks the highest segment that holds a one
+and shifts the magnitude left by a multiple of 16, and the one after shifts
+by the rest. A single rounding to FP32 or FP16 follows. The FP32 overflow
+test is made on the value before its rounding increment (either the value
+reaches 65520 or it is one below and rounds up), so the compare runs beside
+the increment. It takes 12 clocks. Before these rules, synthesis placed a
+54-bit and a 94-bit add, and later the 101-bit negate, on the worst paths of
+the colour units.
+
+Each matrix kind was also synthesized alone, behind ``syn/afl_syn_mat34_float.sv``
+(an FP32 matrix and a wide FP16 one on the same ports) and
+``syn/afl_syn_mat34_fixed.sv`` (28-bit components), at a4ba17d and, with
+the same wrappers, on the matrices before the change (217dcba):
+
+=========================== ======= ========== ============ ========== ====== =======================================================
+make target                 commit  slack (ps) netlist (ps) area (um2) flops  latest path by the estimate (start to end)
+=========================== ======= ========== ============ ========== ====== =======================================================
+``synth-large-mat34_float`` 217dcba 36         -86          9,028      8,455  u_fp32.value_q[1] to u_fp32.high_q[159]
+``synth-large-mat34_float`` a4ba17d 34         -658         14,244     15,241 ``en`` to u_fp16.term_q[0][1][19]
+``synth-large-mat34_fixed`` 217dcba 3          -229         3,098      2,038  ``in_value[19]`` to u_matrix.low_q[0][0][43]
+``synth-large-mat34_fixed`` a4ba17d 16         -81          3,743      2,795  u_matrix.bypass_q[72] to u_matrix.high_high_q[2][2][28]
+=========================== ======= ========== ============ ========== ====== =======================================================
+
+The float matrices' latest path starts at the wrapper's clock enable port,
+which carries the whole port delay and drives every register. The fixed
+matrix's is a 14 x 16 partial product from the input register, which
+synthesis merged with the first bypass register. The netlist figures are
+the unbuffered fan-out of the input registers into the partial products
+(the two float matrices share their first stage in this wrapper, so each of
+those registers drives twice as many multipliers as in a unit). The
+segment adds are on none of the paths that the runs report. Both kinds
+met the clock alone before the change as well, so these runs show only that
+no path inside the matrices misses, not what the units will reach. The new
+stages cost 58 % more area and 80 % more flops in the float matrices and
+21 % and 37 % in the fixed matrix. By a count of the registers in the RTL,
+most of the float matrix's new flops hold the four add stages and the
+partial products.
 
 The LMS to RGB matrix is built with a wider accumulator (``WIDE_INPUT``):
 101 bits in units of 2^-64. The direct inverse PQ scaling can hand it
