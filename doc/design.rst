@@ -976,11 +976,12 @@ until it completes, and it completes only when every quad has left the
 block, so quads of two jobs are never in the unit at once.
 
 Registers that would drive the multipliers of several lanes are copied.
-Every lane has its own copy of each matrix, each PQ lane its own copy of the
-PQ settings (the normalization goes straight into the lane's first
-products), and the ICtCp matrix takes its operands from its own copy of the
-PQ segment's last register. The copies are marked ``keep`` so that synthesis
-does not merge them again.
+Every lane has its own copy of each matrix and of the tone map's region
+settings, and each PQ lane its own copy of the PQ settings, because the
+normalization goes straight into the lane's first products. The copies are
+marked ``keep`` so that synthesis does not merge them again. The matrices
+register their own operands, so the segment registers in front of them feed
+only those and their waits.
 
 Number formats. We started with FP16 between the stages and 16-bit PQ
 values, and a quick NumPy estimate of the accuracy job (random 10-bit PQ

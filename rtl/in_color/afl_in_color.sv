@@ -424,6 +424,7 @@ module afl_in_color (
 
       assign yuv_in[c] = seg_value[SEG_YUV][lane][c][CODE_W-1:0];
       assign computed[SEG_YUV][lane][c] = 32'($signed(yuv_out[c]));
+      assign ictcp_in[c] = seg_value[SEG_ICTCP][lane][c][P_W-1:0];
       assign computed[SEG_ICTCP][lane][c] = 32'($signed(ictcp_out[c]));
       assign tone_in[c] = seg_value[SEG_TONE][lane][c][P_W-1:0];
       assign computed[SEG_TONE][lane][c] = 32'($signed(tone_out[c]));
@@ -485,22 +486,6 @@ module afl_in_color (
           .out_value(computed[SEG_LINEAR][lane][c])
       );
     end
-
-    // ICtCp operands. The PQ segment's last register also feeds the ICtCp
-    // wait, so the matrix takes its own copy, formed the same way and held
-    // apart through synthesis.
-    (* keep *) logic [2:0][P_W-1:0] ictcp_operand_q;
-
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        for (int c = 0; c < 3; c++) begin
-          ictcp_operand_q[c] <= pre_enable[SEG_PQ] ? computed[SEG_PQ][lane][c][P_W-1:0] :
-              pre_value[SEG_PQ][lane][c][P_W-1:0];
-        end
-      end
-    end
-
-    assign ictcp_in = ictcp_operand_q;
 
     // YUV to RGB
     afl_mat34_fixed #(
