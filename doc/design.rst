@@ -1967,6 +1967,68 @@ whole, and each operand copy adds flops and clock tree. The next step is
 narrower partial products on the paths that lead, with copies only where a
 register feeds more than one row.
 
+The fourth attempt is a new pipeline for the unit's arithmetic with the same
+numerics, every result bit-identical and only the latencies changed. The
+matrices and the LUT lane were rebuilt under the rules above (see
+"Matrices" and "Segmented LUT lane"), and the tone map, the domain change and
+the configuration registers as described under "Input color". The tone map
+and the domain change were compared bit for bit with the previous RTL in
+simulation, the tone map on about 330,000 random items with corner values
+in each of four runs and the domain change on every code and 200,000 random ones
+with random clock enables. The unit is now 166 clocks long, and the rates
+did not change (``perf_4layer`` 3.730 and ``color_curves_4layer`` 3.536
+pixel-layers per clock at c0c2148, against 3.731 and 3.536). The runs were
+made with ``make synth-large-in_color`` and ``make synth-small-in_color``:
+
+======= ===== ========== ============ ========== ======= ===================================================================================
+commit  build slack (ps) netlist (ps) area (um2) flops   latest path by the estimate (start to end)
+======= ===== ========== ============ ========== ======= ===================================================================================
+211c764 large -93        -1,290       308,931    358,840 g_lane[0].u_tone.weight1_q[3] to g_lane[2].u_tone.nonlinear_q[25]
+211c764 small -40        -1,290       188,809    252,240 seg_cfg[4][4387] to g_lane[1].g_channel[0].u_pq.g_light.low_q[38]
+c0c2148 large -58        -1,308       323,020    389,155 g_lane[3].u_back.high_sum_q[0] to g_lane[3].u_back.sum_q[0][61]
+c0c2148 small 31         -1,302       195,921    267,384 g_lane[1].u_ictcp.bypass_q[15] to g_lane[1].u_ictcp.high_high_q[1][0][28]
+00a7024 large -180       -1,341       320,984    385,755 g_lane[0].u_rgb.sum_q[557] to g_lane[0].u_rgb.negated_carry_q[16]
+00a7024 small 36         -1,333       194,855    265,684 g_lane[1].u_back.bypass_q[71] to g_lane[1].u_back.high_high_q[1][2][29]
+======= ===== ========== ============ ========== ======= ===================================================================================
+
+211c764 holds the new tone map, domain change and matrices with the LUT lane
+as it was. Its large run missed on a region product of the tone map, from a
+weight register of lane 0 into a product of lane 2. The weights are equal in
+every lane, so synthesis had merged the four lanes' registers into one.
+Each lane now keeps its own weights and thresholds (``keep``), and the
+region products are split into a 9-bit and an 8-bit part. The small run
+missed on the PQ normalization, a single segment register that went straight
+into the first products of all twelve PQ lanes. Each PQ lane now loads its
+own copy. c0c2148 adds the new LUT lane and these two changes, and
+00a7024 the LUT lane's adds in segments of at most 24 bits.
+
+From c0c2148 on the small build meets the clock, by 31 and 36 ps, on a
+partial product of a fixed-point matrix. The large build still misses, by
+58 ps and then by 180 ps, and the two latest paths of each run are carry
+chains inside the matrices: the 31-bit upper sum of ``afl_mat34_fixed``
+after its registered low carry (``high_sum_q`` to ``sum_q``), and a 26-bit
+segment of the negated sum in the LMS-to-RGB ``afl_mat34_float``. Each is a
+ripple of about 30 full adders at 50 ps or more, so a segment of 32 or even
+26 bits does not fit beside its register and wires. The swing of 122 ps on
+the same fixed-matrix path between two runs whose matrices did not change
+shows how close to the period these chains are. No path of the tone map,
+the domain change or the configuration registers is among the latest. The
+netlist figure of every run is a fixed matrix's input register, which
+synthesis merges with the first bypass register, into its partial products
+(122 loads before layout buffers them). The small runs at c0c2148 and
+00a7024 give their estimate in the log only, because the summary step does
+not read a latest path that crosses the borders of kept modules, and the
+make target then fails.
+
+The unit grew from 283,145 um2 and 301,686 flops (ae49664) to 320,984 um2 and
+385,755 flops in the large build, 13 % and 28 % more. Most of it is the
+matrices' and LUT lanes' registered partial products and segment carries,
+and the longer flop waits beside the matrices and the domain change. The
+tone map's item pipeline lost its region settings (96 bits in each of 42
+stages and four lanes, 16,128 flops), a little less than the registered
+slot settings take (about 2,300 bits read for each of eight slots). The next step is the matrices' carry chains, in
+segments of about 20 bits.
+
 Output colour met the clock with 37 ps to spare once the output addresses
 were summed in two 20-bit halves with a registered carry, and its netlist
 figure went from -321 ps to -267 ps. Its latest path was then an OETF lane's
