@@ -285,17 +285,46 @@ module afl_in_color_tone
 
   // Factor stage 2: region products, ratio and excess in a 9-bit and an
   // 8-bit part
+  logic [2:0][1:0][17:0] linear;
+  logic [2:0][1:0][17:0] nonlinear;
   logic [2:0][1:0][17:0] linear_q;
   logic [2:0][1:0][17:0] nonlinear_q;
 
+  for (genvar r = 0; r < 3; r++) begin : g_region
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      localparam int unsigned PartW = part == 0 ? 9 : 8;
+      localparam int unsigned PartLow = part == 0 ? 0 : 9;
+
+      logic [8+PartW:0] linear_part;
+      logic [8+PartW:0] nonlinear_part;
+
+      afl_mul #(
+          .A_WIDTH(9),
+          .B_WIDTH(PartW)
+      ) u_linear (
+          .a      (weight0_q[r]),
+          .b      (ratio_q[PartLow+:PartW]),
+          .product(linear_part)
+      );
+
+      afl_mul #(
+          .A_WIDTH(9),
+          .B_WIDTH(PartW)
+      ) u_nonlinear (
+          .a      (weight1_q[r]),
+          .b      (excess_q[r][PartLow+:PartW]),
+          .product(nonlinear_part)
+      );
+
+      assign linear[r][part] = 18'(linear_part);
+      assign nonlinear[r][part] = 18'(nonlinear_part);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (en) begin
-      for (int r = 0; r < 3; r++) begin
-        linear_q[r][0] <= 18'(weight0_q[r]) * 18'(ratio_q[8:0]);
-        linear_q[r][1] <= 18'(weight0_q[r]) * 18'(ratio_q[16:9]);
-        nonlinear_q[r][0] <= 18'(weight1_q[r]) * 18'(excess_q[r][8:0]);
-        nonlinear_q[r][1] <= 18'(weight1_q[r]) * 18'(excess_q[r][16:9]);
-      end
+      linear_q <= linear;
+      nonlinear_q <= nonlinear;
     end
   end
 
@@ -394,12 +423,14 @@ module afl_in_color_tone
     end
   end
 
-  // Factor stage 7: blended factor
-  logic [18:0] factor;
+  // Factor stage 7: blended factor, a copy for each chroma component
+  (* keep *) logic [1:0][18:0] factor;
 
   always_ff @(posedge clk) begin
     if (en) begin
-      factor <= start_q6 + step_upper_q + 19'(step_carry_q);
+      for (int k = 0; k < 2; k++) begin
+        factor[k] <= start_q6 + step_upper_q + 19'(step_carry_q);
+      end
     end
   end
 
@@ -425,7 +456,7 @@ module afl_in_color_tone
           .A_SIGNED(h == 1)
       ) u_low (
           .a      (chroma[h*ChromaHalfW+:ChromaHalfW]),
-          .b      (factor[9:0]),
+          .b      (factor[k][9:0]),
           .product(chroma_low[k][h])
       );
 
@@ -435,7 +466,7 @@ module afl_in_color_tone
           .A_SIGNED(h == 1)
       ) u_high (
           .a      (chroma[h*ChromaHalfW+:ChromaHalfW]),
-          .b      (factor[18:10]),
+          .b      (factor[k][18:10]),
           .product(chroma_high[k][h])
       );
     end
