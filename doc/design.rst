@@ -1220,12 +1220,13 @@ products, and the difference of the two blended factors before the blend
 product. The rounding halves of the blend and chroma sums are added in the
 product stages, so each later stage holds a single add.
 
-Every product of the map wider than 16 x 18 bits is built from registered
-partial products of ``afl_mul``. The blend weight (gap times inverse) is a
-17 x 16 and a 17 x 9 product summed a clock later, which leaves it time
-before the blend needs it. The blend difference is split into 10-bit halves,
-and each chroma value into 14-bit halves times the factor's 10-bit and 9-bit
-parts. Their sums never carry through more than 31 bits in a stage. The low
+Every product of the map is built from registered partial products of
+``afl_mul``. The blend weight (gap times inverse) is a 17 x 16 and a 17 x 9
+product summed a clock later, which leaves it time before the blend needs
+it. The region products take the ratio and the excess in a 9-bit and an
+8-bit part. The blend difference is split into 10-bit halves, and each
+chroma value into 14-bit halves times the factor's 10-bit and 9-bit parts,
+with a copy of the factor register for each chroma component. Their sums never carry through more than 31 bits in a stage. The low
 16 bits and the rounding half only give a carry of up to 3, which is
 registered beside the sum of the upper bits and added in the next stage.
 For example, the chroma sum takes the carry out of 16 bits of four partial
@@ -1237,7 +1238,10 @@ The item pipeline of the map carries the item's values, its region pick,
 the blend weight and its slot index, but no region settings. The weights and
 thresholds are selected by slot from the registered settings a clock before
 their stage, and the ratio mode at the ratio stage, which is valid because a
-job's settings hold still while any of its quads is in the unit.
+job's settings hold still while any of its quads is in the unit. Each lane
+keeps its own weight and threshold registers (``keep``). They hold the same
+values in every lane, and merged into one they drove the products of all
+four lanes.
 
 Domain change. ``afl_fp16_from_code`` extends the code-to-FP16 trick to
 signed 20-bit codes: three shifted copies of the magnitude give c / 65535 to
@@ -1974,10 +1978,10 @@ matrices and the LUT lane were rebuilt under the rules above (see
 the configuration registers as described under "Input color". The tone map
 and the domain change were compared bit for bit with the previous RTL in
 simulation, the tone map on about 330,000 random items with corner values
-in each of four runs and the domain change on every code and 200,000 random ones
-with random clock enables. The unit is now 166 clocks long, and the rates
-did not change (``perf_4layer`` 3.730 and ``color_curves_4layer`` 3.536
-pixel-layers per clock at c0c2148, against 3.731 and 3.536). The runs were
+in each of five runs and the domain change on every code and 200,000 random
+ones with random clock enables. The unit is now 166 clocks long, and the
+rates did not change (``perf_4layer`` 3.730 and ``color_curves_4layer``
+3.536 pixel-layers per clock at c337c1a, against 3.731 and 3.536). The runs were
 made with ``make synth-large-in_color`` and ``make synth-small-in_color``:
 
 ======= ===== ========== ============ ========== ======= ===================================================================================
@@ -1989,6 +1993,8 @@ c0c2148 large -58        -1,308       323,020    389,155 g_lane[3].u_back.high_s
 c0c2148 small 31         -1,302       195,921    267,384 g_lane[1].u_ictcp.bypass_q[15] to g_lane[1].u_ictcp.high_high_q[1][0][28]
 00a7024 large -180       -1,341       320,984    385,755 g_lane[0].u_rgb.sum_q[557] to g_lane[0].u_rgb.negated_carry_q[16]
 00a7024 small 36         -1,333       194,855    265,684 g_lane[1].u_back.bypass_q[71] to g_lane[1].u_back.high_high_q[1][2][29]
+c337c1a large 18         -1,331       322,120    385,831 g_lane[0].u_tone.inverse_q[2] to g_lane[0].u_tone.weight_low_q[15]
+c337c1a small 35         -1,166       195,085    265,722 g_lane[1].u_yuv.bypass_q[42] to g_lane[1].u_yuv.low_low_q[0][2][24]
 ======= ===== ========== ============ ========== ======= ===================================================================================
 
 211c764 holds the new tone map, domain change and matrices with the LUT lane
@@ -2002,32 +2008,39 @@ into the first products of all twelve PQ lanes. Each PQ lane now loads its
 own copy. c0c2148 adds the new LUT lane and these two changes, and
 00a7024 the LUT lane's adds in segments of at most 24 bits.
 
-From c0c2148 on the small build meets the clock, by 31 and 36 ps, on a
-partial product of a fixed-point matrix. The large build still misses, by
-58 ps and then by 180 ps, and the two latest paths of each run are carry
-chains inside the matrices: the 31-bit upper sum of ``afl_mat34_fixed``
-after its registered low carry (``high_sum_q`` to ``sum_q``), and a 26-bit
-segment of the negated sum in the LMS-to-RGB ``afl_mat34_float``. Each is a
-ripple of about 30 full adders at 50 ps or more, so a segment of 32 or even
-26 bits does not fit beside its register and wires. The swing of 122 ps on
-the same fixed-matrix path between two runs whose matrices did not change
-shows how close to the period these chains are. No path of the tone map,
+At c0c2148 the small build meets the clock by 31 ps and the large build
+misses by 58 ps. At 00a7024 the figures are 36 ps and -180 ps. The two
+latest paths of those large runs are carry chains inside the matrices: the
+31-bit upper sum of ``afl_mat34_fixed`` after its registered low carry
+(``high_sum_q`` to ``sum_q``), and a 26-bit segment of the negated sum in
+the LMS-to-RGB ``afl_mat34_float``. Each is a ripple of about 30 full adders
+at 50 ps or more. The second attempt, c337c1a, builds the tone map's region
+partial products from ``afl_mul`` as well and gives each chroma component
+its own copy of the factor, which drove four partial products (56 multiplier
+inputs). Both builds then meet the clock, the large one by 18 ps on the
+blend weight's 17 x 16 partial product and the small one by 35 ps on a
+partial product of the YUV matrix. The matrices are the same in the last
+three commits, and their carry chains led by 58 and 180 ps in two of them and
+are not among the latest in the third. That swing between runs of nearly
+the same design is synthesis's own, so those chains are still the paths
+closest to the period, and a later run may miss on them again. No path of
 the domain change or the configuration registers is among the latest. The
 netlist figure of every run is a fixed matrix's input register, which
 synthesis merges with the first bypass register, into its partial products
-(122 loads before layout buffers them). The small runs at c0c2148 and
-00a7024 give their estimate in the log only, because the summary step does
-not read a latest path that crosses the borders of kept modules, and the
-make target then fails.
+(122 loads before layout buffers them). The runs from c0c2148 on give their
+estimate in the log only when the latest path crosses the borders of kept
+modules, because the summary step does not read such a path, and the make
+target then fails.
 
-The unit grew from 283,145 um2 and 301,686 flops (ae49664) to 320,984 um2 and
-385,755 flops in the large build, 13 % and 28 % more. Most of it is the
-matrices' and LUT lanes' registered partial products and segment carries,
-and the longer flop waits beside the matrices and the domain change. The
-tone map's item pipeline lost its region settings (96 bits in each of 42
-stages and four lanes, 16,128 flops), a little less than the registered
-slot settings take (about 2,300 bits read for each of eight slots). The next step is the matrices' carry chains, in
-segments of about 20 bits.
+The unit grew from 283,145 um2 and 301,686 flops (ae49664) to 322,120 um2 and
+385,831 flops in the large build (c337c1a), 14 % and 28 % more. Most of it
+is the matrices' and LUT lanes' registered partial products and segment
+carries, and the longer flop waits beside the matrices and the domain
+change. The tone map's item pipeline lost its region settings (96 bits in
+each of 42 stages and four lanes, 16,128 flops), a little less than the
+registered slot settings take (about 2,300 bits read for each of eight
+slots). The matrices' carry chains are the next to shorten, in segments of
+about 20 bits.
 
 Output colour met the clock with 37 ps to spare once the output addresses
 were summed in two 20-bit halves with a registered carry, and its netlist
