@@ -128,8 +128,7 @@ module afl_in_color_tone
   end
 
   // Stages 2 and 3: blend weight, (gap * inverse) >> 8, from two partial
-  // products
-  // Only bits 8 to 23 of the product are kept.
+  // products. Only bits 8 to 23 of the product are kept.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [32:0] weight_low;
   logic [25:0] weight_high;
