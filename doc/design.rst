@@ -946,7 +946,7 @@ buffer's ready. Each stage (``afl_in_color_stage``) holds the quad's record
 and values beside its arithmetic and, at its last register, takes either the
 computed color or the values that came in, so a bypassed stage costs no
 extra logic in the arithmetic and every stage has one latency. The chain is
-about 120 clocks deep. Delays of 13 clocks and more (EOTF, PQ, tone map and
+166 clocks deep. Delays of 13 clocks and more (EOTF, PQ, tone map and
 inverse PQ) wait in RAM delay buffers (``afl_delay_ram``), where every clock
 enable writes one row and reads the row written a fixed number of enables
 earlier. Each buffer is two RAMs side by side with their own pointer
@@ -956,17 +956,32 @@ an FP16 code with its upper half zero, so only its low 16 bits are carried.
 ===================== ========================= =======
 stage                 module                    clocks
 ===================== ========================= =======
-YUV to RGB            ``afl_mat34_fixed`` (20)  6
-EOTF                  ``afl_lut_lane``          14
-domain change         ``afl_fp16_from_code``    3
-RGB to LMS            ``afl_mat34_float``       10
-PQ                    ``afl_lut_lane``          14
-L'M'S' to ICtCp       ``afl_mat34_fixed`` (28)  6
-tone map              ``afl_in_color_tone``     43
-ICtCp to L'M'S'       ``afl_mat34_fixed`` (28)  6
-inverse PQ            ``afl_lut_lane``          14
-LMS to RGB            ``afl_mat34_float``       10
+YUV to RGB            ``afl_mat34_fixed`` (20)  7
+EOTF                  ``afl_lut_lane``          20
+domain change         ``afl_fp16_from_code``    8
+RGB to LMS            ``afl_mat34_float``       13
+PQ                    ``afl_lut_lane``          20
+L'M'S' to ICtCp       ``afl_mat34_fixed`` (28)  7
+tone map              ``afl_in_color_tone``     51
+ICtCp to L'M'S'       ``afl_mat34_fixed`` (28)  7
+inverse PQ            ``afl_lut_lane``          20
+LMS to RGB            ``afl_mat34_float``       13
 ===================== ========================= =======
+
+The unit registers the slot settings, ``job_start`` and ``job_active`` where
+they enter, and every stage reads its settings from those registers, so no
+configuration port reaches arithmetic or an address. The unit therefore sees
+each job a clock late, which no quad can notice. A job's settings hold still
+until it completes, and it completes only when every quad has left the
+block, so quads of two jobs are never in the unit at once.
+
+Registers that would drive the multipliers of several lanes are copied.
+Every lane has its own copy of each matrix and of the tone map's region
+settings, and each PQ lane its own copy of the PQ settings, because the
+normalization goes straight into the lane's first products. The copies are
+marked ``keep`` so that synthesis does not merge them again. The matrices
+register their own operands, so the segment registers in front of them feed
+only those and their waits.
 
 Number formats. We started with FP16 between the stages and 16-bit PQ
 values, and a quick NumPy estimate of the accuracy job (random 10-bit PQ
@@ -979,30 +994,78 @@ in the PQ domain bring the same estimate to 99.998 %, so that is what the
 specification uses. FP16 remains the format of the blender and of every
 warning.
 
-Matrices. Both matrices keep to two rules that synthesis needs at 600 MHz:
-every multiplier takes both operands straight from registers, and every add
-of 32 bits or more sits alone in its stage. ``afl_mat34_fixed`` splits each
-S5.16 coefficient into a signed upper and an unsigned lower half, so a
-product is two multiplies of at most 28 x 17 bits. The next stage reduces
-the six half products, the offset and the rounding half to a sum and a carry
-word, the two stages after it add the low and then the high half, and the
-last one saturates by comparing the bits above the result's sign with the
-sign. In input colour its operands come from the item's value register and
-from the lane's own copy of the matrix. ``afl_mat34_float`` spends its first stage on
-the coefficient magnitudes (a 32-bit negate each) and on decoding the
-inputs. It then multiplies the 24-bit significand by the coefficient
-magnitude in two halves and places each product in a 94-bit accumulator in
-units of 2^-60, which holds every value that can reach it exactly (curve
-results are multiples of 2^-44 and below 2^16). A negative term is placed
-inverted and its +1 joins the carry-save sum of the next stage, and the
-94-bit add is again split over two stages. The stage after the sum negates
-a negative sum, and beside it finds the leading one on the sum itself. That
-is the highest bit that differs from the bit above it, one place higher
-when the sum is a power of two negated (for example -8 is ...11000, whose
-highest change is bit 2, while 8 has its leading one at bit 3). A
-normalizing shift and one rounding, to FP32 or FP16, follow. Synthesis
-placed a single 54-bit and a 94-bit add on the worst paths of the colour
-units before these splits.
+Matrices. Both matrices keep to three rules that synthesis needs at
+600 MHz: every multiply wider than 16 x 18 bits is built from partial
+products of ``afl_mul`` that are registered before they are summed, no carry
+chain in a stage is longer than 32 bits, and the leading-one search and the
+normalizing shift of a wide sum get stages of their own. Only the latency
+changed when they were brought under these rules, and every result stayed
+the same bit for bit.
+
+``afl_mat34_fixed`` registers its inputs and coefficients first. It splits
+each input into an unsigned lower and a signed upper half (10 and 10 bits for
+codes, 14 and 14 for P values) and each S5.16 coefficient into an unsigned
+lower and a signed upper 16-bit half, so a product is four partial products
+of at most 14 x 16 bits. The next stage reduces the twelve partial products
+of a row, the offset and the rounding half to a sum and a carry word, the
+two stages after it add the low and then the high half (27 or 31 bits each),
+and the last one saturates by comparing the bits above the result's sign
+with the sign. It takes 6 clocks.
+
+``afl_mat34_float`` spends its first stage on the coefficient magnitudes (a
+32-bit negate each), on decoding the inputs and on the direction and size of
+each input's placing shift. Zero, NaN and infinite inputs get a zero
+significand there. The significand is split in two 12-bit halves and the
+coefficient magnitude in two 16-bit halves, and the four partial products are
+summed over the next two stages, the 44 bits above the lowest partial product
+in two 22-bit halves. The second of these stages also places the product in a
+94-bit accumulator in units of 2^-60, which holds every value that can reach
+it exactly (curve results are multiples of 2^-44 and below 2^16). A negative
+term is placed inverted and its +1 joins the carry-save sum of the next
+stage. The carry-save sum is then added in four segments of at most 26 bits,
+one per stage, with the carry registered between them. Beside it the same
+segments add the inverted sum and carry words plus two, which gives the
+negated sum without a wide negate, and the stage after the last segment
+picks the magnitude by the sign of the sum. Note that a negated segment can
+carry two into the next one (when both inverted words of the segment are all
+ones), so that carry is two bits wide. That stage also finds the highest one
+of each segment. The next stage picks the highest segment that holds a one
+and shifts the magnitude left by a multiple of 16, and the one after shifts
+by the rest. A single rounding to FP32 or FP16 follows. The FP32 overflow
+test is made on the value before its rounding increment (either the value
+reaches 65520 or it is one below and rounds up), so the compare runs beside
+the increment. It takes 12 clocks. Before these rules, synthesis placed a
+54-bit and a 94-bit add, and later the 101-bit negate, on the worst paths of
+the colour units.
+
+Each matrix kind was also synthesized alone, behind ``syn/afl_syn_mat34_float.sv``
+(an FP32 matrix and a wide FP16 one on the same ports) and
+``syn/afl_syn_mat34_fixed.sv`` (28-bit components), at a4ba17d and, with
+the same wrappers, on the matrices before the change (217dcba):
+
+=========================== ======= ========== ============ ========== ====== =======================================================
+make target                 commit  slack (ps) netlist (ps) area (um2) flops  latest path by the estimate (start to end)
+=========================== ======= ========== ============ ========== ====== =======================================================
+``synth-large-mat34_float`` 217dcba 36         -86          9,028      8,455  u_fp32.value_q[1] to u_fp32.high_q[159]
+``synth-large-mat34_float`` a4ba17d 34         -658         14,244     15,241 ``en`` to u_fp16.term_q[0][1][19]
+``synth-large-mat34_fixed`` 217dcba 3          -229         3,098      2,038  ``in_value[19]`` to u_matrix.low_q[0][0][43]
+``synth-large-mat34_fixed`` a4ba17d 16         -81          3,743      2,795  u_matrix.bypass_q[72] to u_matrix.high_high_q[2][2][28]
+=========================== ======= ========== ============ ========== ====== =======================================================
+
+The float matrices' latest path starts at the wrapper's clock enable port,
+which carries the whole port delay and drives every register. The fixed
+matrix's is a 14 x 16 partial product from the input register, which
+synthesis merged with the first bypass register. The netlist figures are
+the unbuffered fan-out of the input registers into the partial products
+(the two float matrices share their first stage in this wrapper, so each of
+those registers drives twice as many multipliers as in a unit). The
+segment adds are on none of the paths that the runs report. Both kinds
+met the clock alone before the change as well, so these runs show only that
+no path inside the matrices misses, not what the units will reach. The new
+stages cost 58 % more area and 80 % more flops in the float matrices and
+21 % and 37 % in the fixed matrix. By a count of the registers in the RTL,
+most of the float matrix's new flops hold the four add stages and the
+partial products.
 
 The LMS to RGB matrix is built with a wider accumulator (``WIDE_INPUT``):
 101 bits in units of 2^-64. The direct inverse PQ scaling can hand it
@@ -1013,13 +1076,13 @@ old range, and its first stage was the unit's worst path.
 
 Segmented LUT lane. ``afl_lut_lane`` is shared by all five curves and the
 OETF. Code addresses take the segment from the top four bits; light
-addresses first form U = floor(m F) with a 24x32 multiply in two halves and
-find the octave with a leading-one search. The segment's size and first
-entry come from the channel header (``afl_lut_capture`` works out the first
-entries one segment per clock while the header is loaded). The lane reads
-both neighbours in one clock from a copy (``afl_lut_bank``) that keeps entry
-i in RAM i mod 8 at word i / 8 and the end entry (512 or 1,024) in a
-register. Each of these RAMs is 64 or 128 words of 16 bits, small enough to
+addresses first form U = floor(m F) with a 24x32 multiply in four partial
+products and find the octave with a leading-one search. The segment's size
+and first entry come from the channel header (``afl_lut_capture`` works out
+the first entries one segment per clock while the header is loaded). The
+lane reads both neighbours in one clock from a copy (``afl_lut_bank``) that
+keeps entry i in RAM i mod 8 at word i / 8 and the end entry (512 or 1,024)
+in a register. Each of these RAMs is 64 or 128 words of 16 bits, small enough to
 be flops, so instead of the copy per lane and channel of the plan we keep one
 copy per channel and give its flop arrays a read port per lane
 (``afl_ram_nr1w``). A read port is a word multiplexer, far cheaper than three
@@ -1030,8 +1093,55 @@ single entries in whatever order the table reads return (bursts are
 reordered by ID, and the first version, which gathered groups of eight, lost
 the entries of groups split across two bursts), and a working-set copy
 writes all eight RAMs at once. Interpolation is a subtract, a multiply by
-the fraction and an add; FP16 curves interpolate exactly in integers and
-round once to FP32. Every mode has the same 13-clock latency.
+the fraction and an add, and FP16 curves interpolate exactly in integers and
+round once to FP32.
+
+Every mode has the same latency of 19 clocks, and the RAMs are read between
+stages 6 and 7 whatever the address. Every multiply wider than 16 x 18 bits
+is made of ``afl_mul`` partial products that are registered before they are
+summed, and the normalization of an FP32 result has stages of its own.
+Synthesis builds adds as ripples of full adders at about 55 ps a bit, and a
+28-bit add alone filled the clock in the first trial, so we split every wide
+add where its carries run through at most 24 bits. Bits that only one
+operand reaches carry nothing and do not count. The table shows the two
+longest parts, a light address and an FP32 result. A code address is formed
+in stage 1 and waits three clocks, and P and code results are ready at stage
+13 and wait six.
+
+===== ================================================= ==========================
+stage light address, then FP32 result                   longest step
+===== ================================================= ==========================
+1     four 12 x 16 partial products of significand and  12 x 16 multiply
+      normalization
+2     one carry-save row, low 34 bits of the product    22-bit carry
+3     high 22 bits of the product                       22-bit carry
+4     U by the exponent, octave and position            56-bit and 32-bit shifts
+5     index and fraction                                11-bit add
+6     neighbours and bank addresses                     11-bit compare
+7     RAM read
+8     entries
+9     entry magnitudes, difference in carry-save form   one carry-save row
+10    low half of the difference                        21-bit add
+11    high half of the difference                       21-bit add
+12    six partial products, three 14-bit pieces of the  14 x 10 multiply
+      difference by two halves of the fraction
+13    carry-save sum of the start and the products,     four carry-save rows,
+      low 26 bits of V                                  20-bit carry
+14    middle bits of V, low bits of -V                  26-bit increment
+15    high bits of V, middle bits of -V                 19-bit add
+16    high bits of -V, magnitude and its nonzero bytes  19-bit increment
+17    shift by whole bytes                              64-bit shift
+18    shift by bits, exponent, round and sticky bits    64-bit shift, 8-bit add
+19    rounding, special values and mirror               31-bit increment
+===== ================================================= ==========================
+
+The negate of a negative V runs one part behind the sum, so it costs no
+stage of its own. The leading one is then found on the magnitude, first the
+byte and after the coarse shift the bit. P and code results take a 17-bit
+difference in stage 9, two 17 x 10 partial products in stage 10, and in
+stage 11 a carry-save sum of the products, the start and the rounding half,
+whose low 20 bits are added there. Stage 12 adds the rest, and stage 13
+mirrors.
 
 The PQ and inverse PQ lanes are built with ``SCALING``, which adds the
 direct transfer selection (``FitpLutTfsel`` or ``BitpLutTfsel`` 2) without a
@@ -1044,7 +1154,31 @@ multiply gives m times that significand exactly. The exponent bias of the
 final rounding, normally the constant for 2^-44, becomes E + 78 for the
 exponent field E of S (1 for a subnormal). A non-finite S takes the path of a
 non-finite entry and is widened. The only new logic on an existing path is a
-2:1 select in stage 9 of the FP32 lane and in stage 12 of the P lane.
+2:1 select in stage 9 of the FP32 lane and in stage 13 of the P lane.
+
+The lanes were also synthesized alone, one of each kind with its curve copy
+and registered inputs (``syn/afl_syn_lut_lane.sv``, ``make
+synth-large-lut_lane``). With ``SYNTH_KEEP=afl_ram_nr1w`` the run builds the
+partial products once for all their places, as the input colour run does,
+and reports the timing of the whole. Both forms meet the clock. The netlist
+figures come from high fan-out registers that are not yet buffered (the
+exponent's shift amount, and the fraction and difference registers at the
+partial products).
+
+======= ========== ============ ========== ====== ==================================================================================
+commit  slack (ps) netlist (ps) area (um2) flops  latest path by the estimate (start to end)
+======= ========== ============ ========== ====== ==================================================================================
+b62d257 -3         -192         31,839     57,922 g_lane[0].u_lane.g_float.value_second_q[28] to g_lane[0].u_lane.g_float.value_q[55]
+a4e7bd1 2          -133         31,707     57,684 in_value_q[142] to g_lane[4].u_lane.g_light.partial_q[111]
+a4e7bd1 48 (kept)  -482         31,700     57,684 g_lane[2].u_lane.g_fixed.delta_q[0] to g_lane[2].u_lane.g_fixed.high_q[26]
+======= ========== ============ ========== ====== ==================================================================================
+
+The first row was run with the wrapper of a4e7bd1 on the lane with 28-bit
+and 32-bit adds, which 28c2856 splits. The row marked kept is the run
+with ``SYNTH_KEEP=afl_ram_nr1w``. In the second row synthesis reports that a
+build for speed would have about 594 ps to spare, so the 2 ps are what it
+left after trading time for area. Most of the flops (49,152) are the flop
+arrays of the five curve copies.
 
 Curve store. EOTF and tone curves differ per slot, and the lanes can only
 read small copies, so ``afl_in_color_curves`` keeps every slot's curves in
@@ -1078,7 +1212,7 @@ with nothing to prove about its error. The three region factors are formed
 in parallel and blended across the gaps with ``floor(2^24 / d)``, which
 ``afl_in_color_tone_setup`` works out for every slot bit by bit after each
 job start. The gaps themselves are registered in the clock after the start,
-so the division reads no configuration port, and the inverses are ready 27
+so the division reads no configuration port, and the inverses are ready 28
 clocks after the start. The chroma products are split in two halves like the
 matrices. The map keeps the matrices' two rules as well. The ratio and its
 excess over each region's threshold are registered before the region
@@ -1086,11 +1220,38 @@ products, and the difference of the two blended factors before the blend
 product. The rounding halves of the blend and chroma sums are added in the
 product stages, so each later stage holds a single add.
 
+Every product of the map is built from registered partial products of
+``afl_mul``. The blend weight (gap times inverse) is a 17 x 16 and a 17 x 9
+product summed a clock later, which leaves it time before the blend needs
+it. The region products take the ratio and the excess in a 9-bit and an
+8-bit part. The blend difference is split into 10-bit halves, and each
+chroma value into 14-bit halves times the factor's 10-bit and 9-bit parts,
+with a copy of the factor register for each chroma component. Their sums never carry through more than 31 bits in a stage. The low
+16 bits and the rounding half only give a carry of up to 3, which is
+registered beside the sum of the upper bits and added in the next stage.
+For example, the chroma sum takes the carry out of 16 bits of four partial
+products in one stage, and its 31-bit upper sum plus that carry in the next.
+The map takes 31 clocks more than the LUT lane (``TONE_LATENCY``, 50 with
+the 19-clock lane), two more than before the split.
+
+The item pipeline of the map carries the item's values, its region pick,
+the blend weight and its slot index, but no region settings. The weights and
+thresholds are selected by slot from the registered settings a clock before
+their stage, and the ratio mode at the ratio stage, which is valid because a
+job's settings hold still while any of its quads is in the unit. Each lane
+keeps its own weight and threshold registers (``keep``). They hold the same
+values in every lane, and merged into one they drove the products of all
+four lanes.
+
 Domain change. ``afl_fp16_from_code`` extends the code-to-FP16 trick to
 signed 20-bit codes: three shifted copies of the magnitude give c / 65535 to
 within 2^-43, and because the quotient is an integer or repeats every 16 bits
 with both a zero and a one in each period, that is enough for correct
-rounding.
+rounding. The sum is formed in two adds of 21 and 20 bits after the negate,
+each in its own stage. Its leading one is found in 16-bit segments in the
+next stage, and the segment and the position within it give the exponent
+and a coarse shift by whole segments, followed by a fine shift of up to 15
+places and the rounding, each in its own stage (seven clocks in all).
 
 Warnings and handling. The FITP CSC0 and BITP CSC1 stages record their raw
 results for the lanes that carry pixels (not filled from the override) and
@@ -1901,6 +2062,77 @@ partial product from a register fills the period by the timing of the
 whole, and each operand copy adds flops and clock tree. The next step is
 narrower partial products on the paths that lead, with copies only where a
 register feeds more than one row.
+
+The fourth attempt is a new pipeline for the unit's arithmetic with the same
+numerics, every result bit-identical and only the latencies changed. The
+matrices and the LUT lane were rebuilt under the rules above (see
+"Matrices" and "Segmented LUT lane"), and the tone map, the domain change and
+the configuration registers as described under "Input color". The tone map
+and the domain change were compared bit for bit with the previous RTL in
+simulation, the tone map on about 330,000 random items with corner values
+in each of five runs and the domain change on every code and 200,000 random
+ones with random clock enables. The unit is now 166 clocks long, and the
+rates did not change (``perf_4layer`` 3.730 and ``color_curves_4layer``
+3.536 pixel-layers per clock at c337c1a, against 3.731 and 3.536). The runs were
+made with ``make synth-large-in_color`` and ``make synth-small-in_color``:
+
+======= ===== ========== ============ ========== ======= ===================================================================================
+commit  build slack (ps) netlist (ps) area (um2) flops   latest path by the estimate (start to end)
+======= ===== ========== ============ ========== ======= ===================================================================================
+211c764 large -93        -1,290       308,931    358,840 g_lane[0].u_tone.weight1_q[3] to g_lane[2].u_tone.nonlinear_q[25]
+211c764 small -40        -1,290       188,809    252,240 seg_cfg[4][4387] to g_lane[1].g_channel[0].u_pq.g_light.low_q[38]
+c0c2148 large -58        -1,308       323,020    389,155 g_lane[3].u_back.high_sum_q[0] to g_lane[3].u_back.sum_q[0][61]
+c0c2148 small 31         -1,302       195,921    267,384 g_lane[1].u_ictcp.bypass_q[15] to g_lane[1].u_ictcp.high_high_q[1][0][28]
+00a7024 large -180       -1,341       320,984    385,755 g_lane[0].u_rgb.sum_q[557] to g_lane[0].u_rgb.negated_carry_q[16]
+00a7024 small 36         -1,333       194,855    265,684 g_lane[1].u_back.bypass_q[71] to g_lane[1].u_back.high_high_q[1][2][29]
+c337c1a large 18         -1,331       322,120    385,831 g_lane[0].u_tone.inverse_q[2] to g_lane[0].u_tone.weight_low_q[15]
+c337c1a small 35         -1,166       195,085    265,722 g_lane[1].u_yuv.bypass_q[42] to g_lane[1].u_yuv.low_low_q[0][2][24]
+======= ===== ========== ============ ========== ======= ===================================================================================
+
+211c764 holds the new tone map, domain change and matrices with the LUT lane
+as it was. Its large run missed on a region product of the tone map, from a
+weight register of lane 0 into a product of lane 2. The weights are equal in
+every lane, so synthesis had merged the four lanes' registers into one.
+Each lane now keeps its own weights and thresholds (``keep``), and the
+region products are split into a 9-bit and an 8-bit part. The small run
+missed on the PQ normalization, a single segment register that went straight
+into the first products of all twelve PQ lanes. Each PQ lane now loads its
+own copy. c0c2148 adds the new LUT lane and these two changes, and
+00a7024 the LUT lane's adds in segments of at most 24 bits.
+
+At c0c2148 the small build meets the clock by 31 ps and the large build
+misses by 58 ps. At 00a7024 the figures are 36 ps and -180 ps. The two
+latest paths of those large runs are carry chains inside the matrices: the
+31-bit upper sum of ``afl_mat34_fixed`` after its registered low carry
+(``high_sum_q`` to ``sum_q``), and a 26-bit segment of the negated sum in
+the LMS-to-RGB ``afl_mat34_float``. Each is a ripple of about 30 full adders
+at 50 ps or more. The second attempt, c337c1a, builds the tone map's region
+partial products from ``afl_mul`` as well and gives each chroma component
+its own copy of the factor, which drove four partial products (56 multiplier
+inputs). Both builds then meet the clock, the large one by 18 ps on the
+blend weight's 17 x 16 partial product and the small one by 35 ps on a
+partial product of the YUV matrix. The matrices are the same in the last
+three commits, and their carry chains led by 58 and 180 ps in two of them and
+are not among the latest in the third. That swing between runs of nearly
+the same design is synthesis's own, so those chains are still the paths
+closest to the period, and a later run may miss on them again. No path of
+the domain change or the configuration registers is among the latest. The
+netlist figure of every run is a fixed matrix's input register, which
+synthesis merges with the first bypass register, into its partial products
+(122 loads before layout buffers them). The runs from c0c2148 on give their
+estimate in the log only when the latest path crosses the borders of kept
+modules, because the summary step does not read such a path, and the make
+target then fails.
+
+The unit grew from 283,145 um2 and 301,686 flops (ae49664) to 322,120 um2 and
+385,831 flops in the large build (c337c1a), 14 % and 28 % more. Most of it
+is the matrices' and LUT lanes' registered partial products and segment
+carries, and the longer flop waits beside the matrices and the domain
+change. The tone map's item pipeline lost its region settings (96 bits in
+each of 42 stages and four lanes, 16,128 flops), a little less than the
+registered slot settings take (about 2,300 bits read for each of eight
+slots). The matrices' carry chains are the next to shorten, in segments of
+about 20 bits.
 
 Output colour met the clock with 37 ps to spare once the output addresses
 were summed in two 20-bit halves with a registered carry, and its netlist

@@ -63,6 +63,27 @@ module afl_in_color (
 
   afl_slot_cfg_t seg_cfg[Segments];
 
+  // Job configuration, registered where it enters. The unit sees each job
+  // one clock late, which no quad notices, because the slot settings hold
+  // still for the whole job and its first quad comes long after the start.
+  afl_slot_cfg_t [NUM_SLOTS-1:0] slot_q;
+  logic job_start_q;
+  logic job_active_q;
+
+  always_ff @(posedge clk) begin
+    slot_q <= cfg.cfg.slot[NUM_SLOTS-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_start_q  <= 1'b0;
+      job_active_q <= 1'b0;
+    end else begin
+      job_start_q  <= cfg.job_start;
+      job_active_q <= cfg.job_active;
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Input and working-set grant
   // -------------------------------------------------------------------------
@@ -94,15 +115,14 @@ module afl_in_color (
       .out_data (skid_item)
   );
 
-  assign in_cfg = cfg.cfg.slot[skid_item.quad.slot];
+  assign in_cfg = slot_q[skid_item.quad.slot[SlotIndexW-1:0]];
   assign needs_curve = in_cfg.ctrl.eotf_en || in_cfg.ctrl.tone_map_en;
   assign skid_take = advance && (!needs_curve || grant);
   assign acquire = skid_valid && skid_take && needs_curve;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      needs[s] = cfg.cfg.slot[s].ctrl.enable &&
-          (cfg.cfg.slot[s].ctrl.eotf_en || cfg.cfg.slot[s].ctrl.tone_map_en);
+      needs[s] = slot_q[s].ctrl.enable && (slot_q[s].ctrl.eotf_en || slot_q[s].ctrl.tone_map_en);
     end
   end
 
@@ -120,7 +140,7 @@ module afl_in_color (
 
     always_ff @(posedge clk) begin
       if (advance) begin
-        seg_cfg[k] <= cfg.cfg.slot[entering_slot[k]];
+        seg_cfg[k] <= slot_q[entering_slot[k][SlotIndexW-1:0]];
       end
     end
   end
@@ -177,8 +197,8 @@ module afl_in_color (
       .clk           (clk),
       .rst_n         (rst_n),
       .tbl           (tbl),
-      .job_start     (cfg.job_start),
-      .job_active    (cfg.job_active),
+      .job_start     (job_start_q),
+      .job_active    (job_active_q),
       .needs         (needs),
       .request       (skid_valid && needs_curve),
       .request_slot  (skid_item.quad.slot),
@@ -248,14 +268,14 @@ module afl_in_color (
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      slot_tone[s] = cfg.cfg.slot[s].tm;
+      slot_tone[s] = slot_q[s].tm;
     end
   end
 
   afl_in_color_tone_setup u_tone_setup (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (cfg.job_start),
+      .start      (job_start_q),
       .tone       (slot_tone),
       .gap_inverse(gap_inverse)
   );
@@ -280,7 +300,7 @@ module afl_in_color (
   // -------------------------------------------------------------------------
   localparam int unsigned LatYuv = MAT_FIXED_LATENCY;
   localparam int unsigned LatEotf = LUT_LATENCY;
-  localparam int unsigned LatDomain = 2;
+  localparam int unsigned LatDomain = 7;
   localparam int unsigned LatLms = MAT_FLOAT_LATENCY;
   localparam int unsigned LatPq = LUT_LATENCY;
   localparam int unsigned LatIctcp = MAT_FIXED_LATENCY;
@@ -303,7 +323,6 @@ module afl_in_color (
 
   // LUT settings of the items entering the LUT stages
   afl_lut_set_t eotf_set;
-  afl_lut_set_t fitp_set;
   afl_lut_set_t bitp_set;
 
   always_comb begin
@@ -313,12 +332,6 @@ module afl_in_color (
     eotf_set.direct = seg_cfg[SEG_EOTF].eotf.lut_mode == 2'd1;
     eotf_set.direct_round = seg_cfg[SEG_EOTF].eotf.direct_round;
     eotf_set.last = last_index({1'b0, seg_cfg[SEG_EOTF].eotf.valid_entries}, 11'd512);
-    fitp_set = '0;
-    fitp_set.mirror = seg_cfg[SEG_PQ].fitp.mirror;
-    fitp_set.interp = seg_cfg[SEG_PQ].fitp.interp;
-    fitp_set.last = 11'd512;
-    fitp_set.norm = seg_cfg[SEG_PQ].fitp_fp_norm;
-    fitp_set.scaling = seg_cfg[SEG_PQ].fitp.tfsel == 2'd2;
     bitp_set = '0;
     bitp_set.mirror = seg_cfg[SEG_LINEAR].bitp.mirror;
     bitp_set.interp = seg_cfg[SEG_LINEAR].bitp.interp;
@@ -333,10 +346,10 @@ module afl_in_color (
   logic pre_rgb_en;
 
   for (genvar k = 0; k < Segments; k++) begin : g_pre_cfg
-    assign pre_mode[k] = cfg.cfg.slot[pre_side[k].quad.slot].ctrl.fp16_mode;
+    assign pre_mode[k] = slot_q[pre_side[k].quad.slot[SlotIndexW-1:0]].ctrl.fp16_mode;
   end
-  assign seg_cfg_domain_eotf = cfg.cfg.slot[pre_side[SEG_DOMAIN].quad.slot].ctrl.eotf_en;
-  assign pre_rgb_en = cfg.cfg.slot[pre_side[SEG_RGB].quad.slot].ctrl.bitp_csc1_en;
+  assign seg_cfg_domain_eotf = slot_q[pre_side[SEG_DOMAIN].quad.slot[SlotIndexW-1:0]].ctrl.eotf_en;
+  assign pre_rgb_en = slot_q[pre_side[SEG_RGB].quad.slot[SlotIndexW-1:0]].ctrl.bitp_csc1_en;
 
   // LMS to RGB noise thresholds of every slot, as FP16 magnitudes
   logic [NUM_SLOTS-1:0][14:0] rgb_threshold_q;
@@ -344,7 +357,7 @@ module afl_in_color (
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      rgb_threshold_q[s] <= noise_threshold_fp16(cfg.cfg.slot[s].bitp.noise_threshold);
+      rgb_threshold_q[s] <= noise_threshold_fp16(slot_q[s].bitp.noise_threshold);
     end
   end
 
@@ -379,15 +392,36 @@ module afl_in_color (
 
     always_ff @(posedge clk) begin
       if (advance) begin
-        yuv_matrix_q   <= cfg.cfg.slot[entering_slot[SEG_YUV]].fmt_mat;
-        lms_matrix_q   <= cfg.cfg.slot[entering_slot[SEG_LMS]].fitp_csc0;
-        ictcp_matrix_q <= cfg.cfg.slot[entering_slot[SEG_ICTCP]].fitp_csc1;
-        back_matrix_q  <= cfg.cfg.slot[entering_slot[SEG_LMS_BACK]].bitp_csc0;
-        rgb_matrix_q   <= cfg.cfg.slot[entering_slot[SEG_RGB]].bitp_csc1;
+        yuv_matrix_q   <= slot_q[entering_slot[SEG_YUV][SlotIndexW-1:0]].fmt_mat;
+        lms_matrix_q   <= slot_q[entering_slot[SEG_LMS][SlotIndexW-1:0]].fitp_csc0;
+        ictcp_matrix_q <= slot_q[entering_slot[SEG_ICTCP][SlotIndexW-1:0]].fitp_csc1;
+        back_matrix_q  <= slot_q[entering_slot[SEG_LMS_BACK][SlotIndexW-1:0]].bitp_csc0;
+        rgb_matrix_q   <= slot_q[entering_slot[SEG_RGB][SlotIndexW-1:0]].bitp_csc1;
       end
     end
 
     for (genvar c = 0; c < 3; c++) begin : g_channel
+      // PQ settings of this lane and channel. The normalization goes straight
+      // into the lane's first products, so each PQ lane loads its own copy as
+      // the item enters, and keep holds the copies apart.
+      (* keep *) afl_lut_set_t fitp_set_q;
+
+      always_ff @(posedge clk) begin
+        if (advance) begin
+          // Only the PQ settings are read.
+          /* verilator lint_off UNUSEDSIGNAL */
+          afl_slot_cfg_t entering;
+          /* verilator lint_on UNUSEDSIGNAL */
+          entering = slot_q[entering_slot[SEG_PQ][SlotIndexW-1:0]];
+          fitp_set_q <= '0;
+          fitp_set_q.mirror <= entering.fitp.mirror;
+          fitp_set_q.interp <= entering.fitp.interp;
+          fitp_set_q.last <= 11'd512;
+          fitp_set_q.norm <= entering.fitp_fp_norm;
+          fitp_set_q.scaling <= entering.fitp.tfsel == 2'd2;
+        end
+      end
+
       assign yuv_in[c] = seg_value[SEG_YUV][lane][c][CODE_W-1:0];
       assign computed[SEG_YUV][lane][c] = 32'($signed(yuv_out[c]));
       assign ictcp_in[c] = seg_value[SEG_ICTCP][lane][c][P_W-1:0];
@@ -426,7 +460,7 @@ module afl_in_color (
           .clk      (clk),
           .en       (advance),
           .in_value (seg_value[SEG_PQ][lane][c]),
-          .set      (fitp_set),
+          .set      (fitp_set_q),
           .header   (fitp_header[c]),
           .rd_addr  (fitp_rd_addr[lane][c]),
           .rd_data  (fitp_rd_data[lane][c]),
@@ -532,6 +566,8 @@ module afl_in_color (
         .en         (advance),
         .enable     (1'b1),
         .tone       (seg_cfg[SEG_TONE].tm),
+        .slot_tone  (slot_tone),
+        .slot       (seg_side[SEG_TONE].quad.slot[SlotIndexW-1:0]),
         .gap_inverse(gap_inverse[seg_side[SEG_TONE].quad.slot[SlotIndexW-1:0]]),
         .header     (tone_header[seg_side[SEG_TONE].quad.slot[SlotIndexW-1:0]]),
         .in_value   (tone_in),
