@@ -2,12 +2,12 @@
 package afl_out_pkg;
   import afl_pkg::*;
 
-  // Stage latencies, fixed whether a stage is enabled or bypassed. Each colour
-  // stage module checks its figure against the shared arithmetic of
-  // afl_color_pkg at elaboration.
-  localparam int unsigned OCSC0_LATENCY = 10;  // the float matrix and one stage of handling
-  localparam int unsigned OETF_LATENCY = 15;
-  localparam int unsigned OCSC1_LATENCY = 5;
+  // Stage latencies, fixed whether a stage is enabled or bypassed: the shared
+  // arithmetic of afl_color_pkg and the stage's own clocks, which each colour
+  // stage module checks at elaboration.
+  localparam int unsigned OCSC0_LATENCY = afl_color_pkg::MAT_FLOAT_LATENCY + 1;  // handling
+  localparam int unsigned OETF_LATENCY = afl_color_pkg::LUT_LATENCY + 2;  // threshold, saturation
+  localparam int unsigned OCSC1_LATENCY = afl_color_pkg::MAT_FIXED_LATENCY;
   localparam int unsigned HUB_LATENCY = 1;
   localparam int unsigned QUANT_LATENCY = 3;
   localparam int unsigned CHROMA_LATENCY = 2;

@@ -2,13 +2,13 @@
 # register start values are set to 0 on both sides, so that partitions the
 # fault does not touch are the same logic on both sides for ABC.
 [gold]
-read_slang rtl/pkg/afl_pkg.sv rtl/out_color/afl_out_pkg.sv rtl/tnr/afl_tnr_pkg.sv rtl/tnr/afl_tnr_walk.sv --top afl_tnr_walk
+read_slang rtl/pkg/afl_pkg.sv rtl/common/color/afl_color_pkg.sv rtl/out_color/afl_out_pkg.sv rtl/tnr/afl_tnr_pkg.sv rtl/tnr/afl_tnr_walk.sv --top afl_tnr_walk
 prep -top afl_tnr_walk
 flatten
 setundef -undriven -init -zero
 
 [gate]
-read_slang rtl/pkg/afl_pkg.sv rtl/out_color/afl_out_pkg.sv rtl/tnr/afl_tnr_pkg.sv build/mutants/M55/rtl/tnr/afl_tnr_walk.sv --top afl_tnr_walk
+read_slang rtl/pkg/afl_pkg.sv rtl/common/color/afl_color_pkg.sv rtl/out_color/afl_out_pkg.sv rtl/tnr/afl_tnr_pkg.sv build/mutants/M55/rtl/tnr/afl_tnr_walk.sv --top afl_tnr_walk
 prep -top afl_tnr_walk
 flatten
 setundef -undriven -init -zero

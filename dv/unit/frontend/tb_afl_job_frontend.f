@@ -12,6 +12,7 @@ rtl/common/afl_ram_pkg.sv
 rtl/common/afl_ram_1r1w.sv
 rtl/common/afl_fifo.sv
 rtl/frontend/afl_fe_pkg.sv
+rtl/common/color/afl_color_pkg.sv
 rtl/out_color/afl_out_pkg.sv
 rtl/tnr/afl_tnr_pkg.sv
 rtl/frontend/afl_fe_apb_regs.sv

@@ -851,7 +851,7 @@ module tb_afl_out_color;
         errors++;
         $error("job %0d: %0d bytes not written", job, missing);
       end
-      if (full_rate && cycles > quads_in_job + quads_in_job / 16 + 60) begin
+      if (full_rate && cycles > quads_in_job + quads_in_job / 16 + afl_out_pkg::PIPE_LATENCY + 22) begin
         errors++;
         $error("job %0d: %0d quads took %0d cycles", job, quads_in_job, cycles);
       end

@@ -1,5 +1,6 @@
 rtl/pkg/afl_pkg.sv
 rtl/common/fp16/afl_fp16_pkg.sv
+rtl/common/color/afl_color_pkg.sv
 rtl/out_color/afl_out_pkg.sv
 rtl/common/fp16/afl_fp16_from_u16.sv
 rtl/out_color/afl_out_clamp.sv

@@ -1,4 +1,5 @@
 rtl/pkg/afl_pkg.sv
+rtl/common/color/afl_color_pkg.sv
 rtl/out_color/afl_out_pkg.sv
 rtl/tnr/afl_tnr_pkg.sv
 rtl/if/afl_cfg_if.sv
