@@ -66,8 +66,14 @@ module afl_out_color
   logic pair_x_phase_q;
   logic pair_y_phase_q;
 
-  assign out_cfg = cfg.cfg.out;
-  assign tap_on = HAS_TNR && cfg.cfg.tnr.ctrl.enable;
+  // The settings are registered where they enter, so that no configuration
+  // port drives arithmetic or addresses. They hold still for the whole job,
+  // and the first quad of a job is drained long after job_start.
+  always_ff @(posedge clk) begin
+    out_cfg <= cfg.cfg.out;
+    tap_on  <= HAS_TNR && cfg.cfg.tnr.ctrl.enable;
+  end
+
   assign keep_alpha = out_cfg.alpha.fill_mode == ALPHA_FILL_DESTINATION;
   assign wide = is_wide_format(out_cfg.fmt.pixel_format);
 
