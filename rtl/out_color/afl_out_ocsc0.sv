@@ -18,10 +18,27 @@ module afl_out_ocsc0
     output afl_fp16_warn_t warn
 );
 
-  // The item waits beside the float matrix and takes one more clock for the
-  // handling, which the rest of the output path counts as OCSC0_LATENCY
-  if (MAT_FLOAT_LATENCY + 1 != OCSC0_LATENCY) begin : g_latency_check
+  // The FP16 inputs are widened to FP32 in a stage of their own, because a
+  // subnormal needs a leading-one search and a shift. The item waits beside
+  // that stage and the float matrix, and takes one more clock for the
+  // handling.
+  if (MAT_FLOAT_LATENCY + 2 != OCSC0_LATENCY) begin : g_latency_check
     $error("OCSC0 latency differs from OCSC0_LATENCY");
+  end
+
+  // Widening
+  logic [PPC-1:0][2:0][31:0] widened_q;
+  logic enable_q1;
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      for (int lane = 0; lane < PPC; lane++) begin
+        for (int c = 0; c < 3; c++) begin
+          widened_q[lane][c] <= fp16_to_fp32(in_item.pixel[lane].color[c]);
+        end
+      end
+      enable_q1 <= enable;
+    end
   end
 
   // Matrix per lane; a bypassed item leaves with its own values
@@ -31,27 +48,21 @@ module afl_out_ocsc0
   logic [PPC-1:0][2:0][31:0] result;
 
   for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
-    logic [2:0][31:0] widened;
-
-    for (genvar c = 0; c < 3; c++) begin : g_channel
-      assign widened[c] = fp16_to_fp32(in_item.pixel[lane].color[c]);
-    end
-
     afl_mat34_float #(
         .OUT_FP16(1'b1)
     ) u_matrix (
         .clk      (clk),
         .en       (en),
-        .enable   (enable),
+        .enable   (enable_q1),
         .matrix   (matrix),
-        .in_value (widened),
+        .in_value (widened_q[lane]),
         .out_value(result[lane])
     );
   end
 
   afl_delay #(
       .WIDTH($bits(afl_drain_t) + 2),
-      .DEPTH(MAT_FLOAT_LATENCY)
+      .DEPTH(MAT_FLOAT_LATENCY + 1)
   ) u_item (
       .clk     (clk),
       .enable  (en),

@@ -22,14 +22,23 @@ module afl_out_ocsc1
   afl_drain_t item_q;
   logic enable_q;
 
+  // Each lane multiplies by its own copy of the coefficients, because one
+  // register would drive the products of every lane. keep holds the copies
+  // apart through synthesis.
   for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
+    (* keep *) afl_mat34_t matrix_q;
+
+    always_ff @(posedge clk) begin
+      matrix_q <= matrix;
+    end
+
     afl_mat34_fixed #(
         .W(afl_color_pkg::CODE_W)
     ) u_matrix (
         .clk      (clk),
         .en       (en),
         .enable   (1'b1),
-        .matrix   (matrix),
+        .matrix   (matrix_q),
         .in_value (in_code[lane]),
         .out_value(result[lane])
     );

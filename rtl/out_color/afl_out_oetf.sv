@@ -27,12 +27,14 @@ module afl_out_oetf
     $error("OETF latency differs from OETF_LATENCY");
   end
 
-  // Stage 1: threshold and widening
+  // Stage 1: threshold and widening. The threshold is a job constant and
+  // is registered once more from the settings.
   logic [PPC-1:0][2:0][31:0] light_q;
-  afl_lut_set_t lut_set_q;
-  logic [14:0] threshold;
+  logic [14:0] threshold_q;
 
-  assign threshold = noise_threshold_fp16(oetf_cfg.noise_threshold);
+  always_ff @(posedge clk) begin
+    threshold_q <= noise_threshold_fp16(oetf_cfg.noise_threshold);
+  end
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -40,16 +42,9 @@ module afl_out_oetf
         for (int c = 0; c < 3; c++) begin
           logic [15:0] value;
           value = in_item.pixel[lane].color[c];
-          light_q[lane][c] <= value[14:0] < threshold ? '0 : fp16_to_fp32(value);
+          light_q[lane][c] <= value[14:0] < threshold_q ? '0 : fp16_to_fp32(value);
         end
       end
-      lut_set_q <= '0;
-      lut_set_q.mirror <= oetf_cfg.mirror;
-      lut_set_q.interp <= oetf_cfg.interp;
-      lut_set_q.direct <= oetf_cfg.lut_mode == 2'd1;
-      lut_set_q.direct_round <= oetf_cfg.direct_round;
-      lut_set_q.last <= 11'd512;
-      lut_set_q.norm <= norm;
     end
   end
 
@@ -78,8 +73,29 @@ module afl_out_oetf
       .end_entry(end_entry)
   );
 
+  // Every lookup takes its own copy of the settings, because the
+  // normalization feeds the first products of each lane. keep holds the
+  // copies apart through synthesis.
   for (genvar lane = 0; lane < PPC; lane++) begin : g_lane
     for (genvar c = 0; c < 3; c++) begin : g_channel
+      (* keep *) logic [31:0] norm_q;
+      (* keep *) logic [3:0] mode_q;
+      afl_lut_set_t lut_set;
+
+      always_ff @(posedge clk) begin
+        norm_q <= norm;
+        mode_q <= {
+          oetf_cfg.mirror, oetf_cfg.interp, oetf_cfg.lut_mode == 2'd1, oetf_cfg.direct_round
+        };
+      end
+
+      always_comb begin
+        lut_set = '0;
+        {lut_set.mirror, lut_set.interp, lut_set.direct, lut_set.direct_round} = mode_q;
+        lut_set.last = 11'd512;
+        lut_set.norm = norm_q;
+      end
+
       afl_lut_lane #(
           .ADDR     (LUT_ADDR_LIGHT),
           .RESULT   (LUT_RESULT_CODE),
@@ -88,7 +104,7 @@ module afl_out_oetf
           .clk      (clk),
           .en       (en),
           .in_value (light_q[lane][c]),
-          .set      (lut_set_q),
+          .set      (lut_set),
           .header   (header[c]),
           .rd_addr  (rd_addr[lane][c]),
           .rd_data  (rd_data[lane][c]),

@@ -5,7 +5,7 @@ package afl_out_pkg;
   // Stage latencies, fixed whether a stage is enabled or bypassed: the shared
   // arithmetic of afl_color_pkg and the stage's own clocks, which each colour
   // stage module checks at elaboration.
-  localparam int unsigned OCSC0_LATENCY = afl_color_pkg::MAT_FLOAT_LATENCY + 1;  // handling
+  localparam int unsigned OCSC0_LATENCY = afl_color_pkg::MAT_FLOAT_LATENCY + 2;  // widening, handling
   localparam int unsigned OETF_LATENCY = afl_color_pkg::LUT_LATENCY + 2;  // threshold, saturation
   localparam int unsigned OCSC1_LATENCY = afl_color_pkg::MAT_FIXED_LATENCY;
   localparam int unsigned HUB_LATENCY = 1;
