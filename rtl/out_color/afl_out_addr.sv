@@ -37,13 +37,28 @@ module afl_out_addr
   localparam int unsigned LowW = ADDR_W / 2;
   localparam int unsigned HighW = ADDR_W - LowW;
 
-  // Lane steps of the job
+  // Job constants. The lane steps are pitch x k, formed as a low and a high
+  // partial product a clock apart.
+  localparam int unsigned StepW = 32 + PPC_W;
+  localparam int unsigned StepLowW = StepW / 2;
+  localparam int unsigned StepHighW = StepW - StepLowW;
+
+  logic [PPC-1:0][StepLowW+PPC_W-1:0] step_low_q;
+  logic [PPC-1:0][StepHighW-1:0] step_high_q;
   logic [PPC-1:0][ADDR_W-1:0] lane_step_q;
+  logic [XW-1:0] run_first_base_q;
+  logic [XW-1:0] pair_first_base_q;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < PPC; k++) begin
-      lane_step_q[k] <= ADDR_W'(pitch[0]) * ADDR_W'(k);
+      step_low_q[k] <= (StepLowW + PPC_W)'(pitch[0][StepLowW-1:0]) * (StepLowW + PPC_W)'(k);
+      step_high_q[k] <= StepHighW'(pitch[0][31:StepLowW]) * StepHighW'(k);
+      lane_step_q[k] <= ADDR_W'({
+        step_high_q[k] + StepHighW'(step_low_q[k] >> StepLowW), step_low_q[k][StepLowW-1:0]
+      });
     end
+    run_first_base_q  <= {1'b0, last_x} - XW'(PPC - 1);
+    pair_first_base_q <= {1'b0, last_x} - XW'(PPC - 2);
   end
 
   // Stage 1: output coordinates of lane 0
@@ -64,23 +79,29 @@ module afl_out_addr
 
   assign swapped_x = transpose ? y : x;
   assign swapped_y = transpose ? x : y;
-  assign out_x = flip_x ? last_x - swapped_x : swapped_x;
   assign out_y = flip_y ? last_y - swapped_y : swapped_y;
   assign lanes_along_x = column == transpose;
   assign falling = lanes_along_x ? flip_x : flip_y;
-  assign first_x = lanes_along_x && flip_x ? $signed(
-      {1'b0, out_x}
-  ) - XW'(PPC - 1) : $signed(
-      {1'b0, out_x}
-  );
+
+  // A run that falls starts PPC - 1 columns before out_x, and its first
+  // closed pair one column later. Both are taken from job constants, so only
+  // one subtract follows the coordinate. A coordinate past last_x wraps in
+  // out_x, which the flip of bit 16 restores.
+  logic [XW-1:0] flipped_x;
+  logic [XW-1:0] run_first_x;
+  logic [XW-1:0] pair_first_x;
+  logic wrapped;
+
+  assign flipped_x = {1'b0, last_x} - {1'b0, swapped_x};
+  assign wrapped = flipped_x[XW-1];
+  assign out_x = flip_x ? flipped_x[COORD_W-1:0] : swapped_x;
+  assign run_first_x = (run_first_base_q - {1'b0, swapped_x}) ^ {wrapped, (XW - 1)'(0)};
+  assign pair_first_x = (pair_first_base_q - {1'b0, swapped_x}) ^ {wrapped, (XW - 1)'(0)};
+  assign first_x = lanes_along_x && flip_x ? $signed(run_first_x) : $signed({1'b0, out_x});
 
   // Column of the first pair closed in a run: the run's first column, or the
   // one after it when the lanes run backwards
-  assign pair_x = lanes_along_x && flip_x ? $signed(
-      {1'b0, out_x}
-  ) - XW'(PPC - 2) : $signed(
-      {1'b0, out_x}
-  );
+  assign pair_x = lanes_along_x && flip_x ? $signed(pair_first_x) : $signed({1'b0, out_x});
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -97,7 +118,9 @@ module afl_out_addr
   logic [PLANES-1:0][31:0] row_low_q;
   logic [PLANES-1:0][31:0] row_high_q;
   logic [PLANES-1:0][ADDR_W-1:0] column_bytes;
-  logic [PLANES-1:0][ADDR_W-1:0] column_base_q;
+  logic [PLANES-1:0][LowW-1:0] column_low_q;
+  logic [PLANES-1:0] column_carry_q;
+  logic [PLANES-1:0][HighW-1:0] column_high_q;
   logic signed [XW-1:0] chroma_x;
   logic run_q2;
   logic reverse_q2;
@@ -118,7 +141,9 @@ module afl_out_addr
         row = p == 0 ? out_y_q : chroma_y_q;
         row_low_q[p] <= row * pitch[p][15:0];
         row_high_q[p] <= row * pitch[p][31:16];
-        column_base_q[p] <= base[p] + column_bytes[p];
+        {column_carry_q[p], column_low_q[p]} <= (LowW + 1)'(base[p][LowW-1:0]) +
+            (LowW + 1)'(column_bytes[p][LowW-1:0]);
+        column_high_q[p] <= base[p][ADDR_W-1:LowW] + column_bytes[p][ADDR_W-1:LowW];
       end
       run_q2 <= run_q1;
       reverse_q2 <= reverse_q1;
@@ -162,19 +187,20 @@ module afl_out_addr
       for (int k = 0; k < PPC; k++) begin
         logic [LowW+1:0] low;
         low = (LowW + 2)'(row_low_part[0]) + (LowW + 2)'(row_shifted_part[0]) +
-            (LowW + 2)'(column_base_q[0][LowW-1:0]) + (LowW + 2)'(lane_term[k][LowW-1:0]) +
+            (LowW + 2)'(column_low_q[0]) + (LowW + 2)'(lane_term[k][LowW-1:0]) +
             (LowW + 2)'(lane_borrow[k]);
-        lane_low_q[k]   <= low[LowW-1:0];
+        lane_low_q[k] <= low[LowW-1:0];
         lane_carry_q[k] <= low[LowW+1:LowW];
-        lane_high_q[k]  <= column_base_q[0][ADDR_W-1:LowW] + lane_term[k][ADDR_W-1:LowW];
+        lane_high_q[k]  <= column_high_q[0] + lane_term[k][ADDR_W-1:LowW] +
+            HighW'(column_carry_q[0]);
       end
       for (int p = 1; p < PLANES; p++) begin
         logic [LowW+1:0] low;
         low = (LowW + 2)'(row_low_part[p]) + (LowW + 2)'(row_shifted_part[p]) +
-            (LowW + 2)'(column_base_q[p][LowW-1:0]);
+            (LowW + 2)'(column_low_q[p]);
         chroma_low_q[p]   <= low[LowW-1:0];
         chroma_carry_q[p] <= low[LowW+1:LowW];
-        chroma_high_q[p]  <= column_base_q[p][ADDR_W-1:LowW];
+        chroma_high_q[p]  <= column_high_q[p] + HighW'(column_carry_q[p]);
       end
       for (int p = 0; p < PLANES; p++) begin
         row_high_part_q[p] <= HighW'(row_low_q[p] >> LowW) + HighW'(row_high_q[p] >> (LowW - 16));
