@@ -9,28 +9,29 @@ module afl_out_addr
   import afl_pkg::*;
   import afl_out_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                en,
+    input logic clk,
+    input logic en,
     // Job settings
-    input  logic                                transpose,
-    input  logic                                flip_x,
-    input  logic                                flip_y,
-    input  afl_coord_t                          last_x,             // width minus 1
-    input  afl_coord_t                          last_y,             // height minus 1
-    input  logic                                sub_x,
-    input  logic                                sub_y,
-    input  logic       [       1:0]             luma_bytes_log2,
-    input  logic       [       1:0]             chroma_bytes_log2,
-    input  logic       [PLANES-1:0][ADDR_W-1:0] base,
-    input  logic       [PLANES-1:0][      31:0] pitch,
+    input logic transpose,
+    input logic flip_x,
+    input logic flip_y,
+    input afl_coord_t last_x,  // width minus 1
+    input afl_coord_t last_y,  // height minus 1
+    input logic sub_x,
+    input logic sub_y,
+    input logic [1:0] luma_bytes_log2,
+    input logic [1:0] chroma_bytes_log2,
+    input logic [PLANES-1:0][ADDR_W-1:0] base,
+    input logic [PLANES-1:0][31:0] pitch,
     // Quad
-    input  afl_coord_t                          x,
-    input  afl_coord_t                          y,
-    input  logic                                column,
-    output logic       [   PPC-1:0][ADDR_W-1:0] addr,
-    output logic       [PLANES-1:1][ADDR_W-1:0] chroma_addr,
-    output logic                                run,                // lanes along one output row
-    output logic                                reverse             // lane addresses fall
+    input afl_coord_t x,
+    input afl_coord_t y,
+    input logic column,
+    output logic [PPC-1:0][ADDR_W-1:0] addr,
+    output logic [PLANES-1:1][ADDR_W-1:0] chroma_addr,
+    output logic [PLANES-1:0][WORD_ADDR_W-1:0] next_word,  // word after each run's first
+    output logic run,  // lanes along one output row
+    output logic reverse  // lane addresses fall
 );
 
   localparam int unsigned XW = COORD_W + 1;
@@ -210,11 +211,30 @@ module afl_out_addr
     end
   end
 
-  // Stage 4: high halves with the low carries
+  // Stage 4: high halves with the low carries. The word after the first
+  // word of each run is formed here as well, because an increment of the
+  // whole word address in the packer would be a 35-bit carry chain.
+  localparam int unsigned WordLowW = LowW - WORD_OFFSET_W;
+
   logic [PPC-1:0][ADDR_W-1:0] addr_q;
   logic [PLANES-1:1][ADDR_W-1:0] chroma_addr_q;
+  logic [PLANES-1:0][WORD_ADDR_W-1:0] next_word_q;
   logic run_q4;
   logic reverse_q4;
+  logic [PLANES-1:0][LowW-1:0] run_low;
+  logic [PLANES-1:0][HighW-1:0] run_high;
+  logic [PLANES-1:0][1:0] run_carry;
+
+  always_comb begin
+    run_low[0]   = lane_low_q[0];
+    run_high[0]  = row_high_part_q[0] + lane_high_q[0];
+    run_carry[0] = lane_carry_q[0];
+    for (int p = 1; p < PLANES; p++) begin
+      run_low[p]   = chroma_low_q[p];
+      run_high[p]  = row_high_part_q[p] + chroma_high_q[p];
+      run_carry[p] = chroma_carry_q[p];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -226,6 +246,13 @@ module afl_out_addr
           row_high_part_q[p] + chroma_high_q[p] + HighW'(chroma_carry_q[p]), chroma_low_q[p]
         };
       end
+      for (int p = 0; p < PLANES; p++) begin
+        logic [WordLowW:0] word_low;
+        word_low = (WordLowW + 1)'(run_low[p][LowW-1:WORD_OFFSET_W]) + (WordLowW + 1)'(1);
+        next_word_q[p] <= {
+          run_high[p] + HighW'(run_carry[p]) + HighW'(word_low[WordLowW]), word_low[WordLowW-1:0]
+        };
+      end
       run_q4 <= run_q3;
       reverse_q4 <= reverse_q3;
     end
@@ -233,6 +260,7 @@ module afl_out_addr
 
   assign addr = addr_q;
   assign chroma_addr = chroma_addr_q;
+  assign next_word = next_word_q;
   assign run = run_q4;
   assign reverse = reverse_q4;
 

@@ -449,6 +449,7 @@ module afl_out_color
   logic addr_column;
   logic [PPC-1:0][ADDR_W-1:0] lane_addr;
   logic [PLANES-1:1][ADDR_W-1:0] chroma_addr;
+  logic [PLANES-1:0][WORD_ADDR_W-1:0] next_word;
   logic [PLANES-1:0][ADDR_W-1:0] plane_base;
   logic run;
   logic reverse;
@@ -488,6 +489,7 @@ module afl_out_color
       .column           (addr_column),
       .addr             (lane_addr),
       .chroma_addr      (chroma_addr),
+      .next_word        (next_word),
       .run              (run),
       .reverse          (reverse)
   );
@@ -510,6 +512,7 @@ module afl_out_color
       .chroma_valid(chroma_valid),
       .addr        (lane_addr),
       .chroma_addr (chroma_addr),
+      .next_word   (next_word),
       .run         (run),
       .reverse     (reverse),
       .item        (item)

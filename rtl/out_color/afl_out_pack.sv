@@ -9,29 +9,30 @@ module afl_out_pack
   import afl_pkg::*;
   import afl_out_pkg::*;
 (
-    input  logic                                                 clk,
-    input  logic                                                 en,
+    input  logic                                                      clk,
+    input  logic                                                      en,
     // Job settings
-    input  afl_format_e                                          format,
+    input  afl_format_e                                               format,
     // The packer never looks at vertical subsampling.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  afl_out_fmt_t                                         fmt,
+    input  afl_out_fmt_t                                              fmt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                 keep_alpha,
-    input  logic                                                 wr_disable,
+    input  logic                                                      keep_alpha,
+    input  logic                                                      wr_disable,
     // Formatter results and lanes
-    input  logic            [   PPC-1:0][       3:0][CODE_W-1:0] code,
-    input  logic            [   PPC-1:0][       3:0][FP16_W-1:0] fp16,
-    input  logic            [   PPC-1:0]                         lanes,
-    input  logic                                                 tile_end,
-    input  afl_out_chroma_t [   PPC-1:0]                         chroma,
-    input  logic            [   PPC-1:0]                         chroma_valid,
+    input  logic            [   PPC-1:0][            3:0][CODE_W-1:0] code,
+    input  logic            [   PPC-1:0][            3:0][FP16_W-1:0] fp16,
+    input  logic            [   PPC-1:0]                              lanes,
+    input  logic                                                      tile_end,
+    input  afl_out_chroma_t [   PPC-1:0]                              chroma,
+    input  logic            [   PPC-1:0]                              chroma_valid,
     // Lane and plane addresses, one stage later
-    input  logic            [   PPC-1:0][ADDR_W-1:0]             addr,
-    input  logic            [PLANES-1:1][ADDR_W-1:0]             chroma_addr,
-    input  logic                                                 run,
-    input  logic                                                 reverse,
-    output afl_out_item_t   [PLANES-1:0]                         item
+    input  logic            [   PPC-1:0][     ADDR_W-1:0]             addr,
+    input  logic            [PLANES-1:1][     ADDR_W-1:0]             chroma_addr,
+    input  logic            [PLANES-1:0][WORD_ADDR_W-1:0]             next_word,
+    input  logic                                                      run,
+    input  logic                                                      reverse,
+    output afl_out_item_t   [PLANES-1:0]                              item
 );
 
   localparam int unsigned R = 0;
@@ -245,8 +246,8 @@ module afl_out_pack
       next[p].wide = p == 0 && wide;
       if (run || p > 0) begin
         next[p].data = rotated;
-        next[p].addr[0] = reverse ? first_word + 1'b1 : first_word;
-        next[p].addr[1] = reverse ? first_word : first_word + 1'b1;
+        next[p].addr[0] = reverse ? next_word[p] : first_word;
+        next[p].addr[1] = reverse ? first_word : next_word[p];
         next[p].strb[0] = reverse ? run_strb[WORD_BYTES+:WORD_BYTES] : run_strb[0+:WORD_BYTES];
         next[p].strb[1] = reverse ? run_strb[0+:WORD_BYTES] : run_strb[WORD_BYTES+:WORD_BYTES];
       end else begin
