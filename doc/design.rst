@@ -1140,7 +1140,14 @@ mode. Blending and draining run at full rate at the same time.
 Output color and formatter
 --------------------------
 
-``afl_out_color`` runs OCSC0 (``afl_out_ocsc0``, the FP16 version of the
+``afl_out_color`` registers the job's output settings and the TNR enable as
+they enter, so that no configuration port drives arithmetic or an address.
+The settings hold still for a whole job, and the first quad of a job is
+drained long after ``job_start``, so the extra clock is never seen. Job
+constants worked out from the settings (image sizes in memory order, the
+OETF threshold, the address unit's lane steps) are registered once more.
+
+It runs OCSC0 (``afl_out_ocsc0``, the FP16 version of the
 float matrix, with the output's FP16 handling and the OCSC0 warnings), the
 OETF (``afl_out_oetf``: the noise threshold, then a light-address LUT lane
 per lane and channel on its own job curve) and OCSC1 (``afl_out_ocsc1``, the
@@ -1154,6 +1161,28 @@ the formatter sees a code or FP16 is one job-constant flag. ``OutGInputU16``
 sets it for every fixed-point format, so the FP16 bits of an OCSC0 result
 are clamped and quantized as a U0.16 code (0x3C00, FP16 1.0, becomes code
 15360, about 0.234). The flag never reaches alpha or the TNR tap.
+
+The three colour stages take the latencies of the shared arithmetic from
+``afl_color_pkg`` and add their own clocks, and each stage module checks the
+sum at elaboration:
+
+===== ========================= =================================================
+stage latency                   own clocks
+===== ========================= =================================================
+OCSC0 ``MAT_FLOAT_LATENCY + 2`` FP16 to FP32 widening, FP16 handling and warnings
+OETF  ``LUT_LATENCY + 2``       noise threshold and widening, saturation
+OCSC1 ``MAT_FIXED_LATENCY``     none
+===== ========================= =================================================
+
+The widening has a stage of its own because a subnormal input needs a
+leading-one search and a shift. Every stage of the unit moves on one enable,
+so no buffer or credit count is sized by the depth of the pipeline, and a
+deeper matrix or LUT lane only lengthens the item delays beside it. Each
+lane of OCSC1 multiplies by its own copy of the coefficients, and each OETF
+lookup takes its own copy of the normalization and mode bits, because one
+register would otherwise drive the first products of every lane. The copies
+are marked keep.
+
 ``afl_out_quantize`` rounds every component to n bits (2, 8, 10, 12 or 16)
 in three stages. An FP16 value below 1.0 is s 2^(e - 25) with an 11-bit
 significand s, so q = s (2^n - 1) 2^(e - 1) / 2^24 is exact. The first stage
@@ -1210,9 +1239,18 @@ with no chroma.
 ``afl_out_addr`` computes the start of the run in each plane: plane 0 at the
 quad's first memory column, the chroma planes at the chroma column of the
 first pair closed in the quad and at the chroma row, each with its own two
-16x16 row products. No 40-bit address is added in one clock. The low 20 bits
-of the row offset, column base and lane step are summed in one stage with
-their carry registered, and the high 20 bits in the next. ``afl_out_pack`` lays out each plane's elements (luma
+16x16 row products. No carry chain in the unit is longer than 32 bits. The
+column base (plane base plus column bytes) is added in two 20-bit halves and
+its carry is registered. The low 20 bits of the row offset, column base and
+lane step are then summed in one stage with their carry registered, and the
+high 20 bits in the next. The lane steps (pitch times the lane index) are job
+constants formed over two clocks. A run that falls starts at
+``last_x - (PPC - 1) - x``, and that first term is a job constant too, so
+only one subtract follows the coordinate. The packer writes a run into its
+first word and the word after it. That word address is formed in the
+address unit's last stage, from the registered low half and its carries,
+because an increment of the whole 35-bit word address would be one more
+long carry chain. ``afl_out_pack`` lays out each plane's elements (luma
 samples, U and V pairs or single samples) and rotates each run into at most
 two words, as for the RGB formats. The strobes come from the lanes for
 plane 0 and from the closed pairs for the chroma planes, so partial words at
