@@ -19,7 +19,6 @@ rtl/common/fp16/afl_fp16_from_u16.sv
 rtl/common/afl_mul.sv
 rtl/common/color/afl_mat34_fixed.sv
 rtl/common/color/afl_mat34_float.sv
-rtl/common/afl_mul.sv
 rtl/common/color/afl_lut_lane.sv
 rtl/common/afl_ram_nr1w.sv
 rtl/common/color/afl_lut_bank.sv
