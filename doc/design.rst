@@ -1293,10 +1293,11 @@ build), so long rows stay well below it, but every row of a tile ends in
 partial words. The unit testbench drains every YUV format at full rate on a
 192x64 image with the target from (2, 2) to (190, 62) and ``OutFlipX``
 (``OutFlipY`` on every other format), once along rows and once down columns.
-Every run takes the quads plus the pipeline's 48 or 49 cycles (2,868 or
-2,869 for 2,820 quads in the large build, 5,689 for 5,640 in the small one),
-except planar 4:4:4 at 10, 12 and 16 bits down columns in
-the large build, which takes 3,051 cycles. There a memory row of a tile is
+Every run takes the quads plus the pipeline's 60 or 61 cycles (2,880 or
+2,881 for 2,820 quads in the large build, 5,700 or 5,701 for 5,640 in the
+small one, at b327d21 with the deeper matrices and LUT lane), except planar
+4:4:4 at 10, 12 and 16 bits down columns in the large build, which takes
+3,063 cycles. There a memory row of a tile is
 30 or 28 pixels, which spans three words in each of the three planes, nine
 segments for about eight quads. With rows that start on a 16-pixel boundary
 the same formats keep the drain rate.
