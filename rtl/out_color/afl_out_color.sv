@@ -228,7 +228,6 @@ module afl_out_color
   // Codes reach the formatter from the OETF on; OCSC0 gives FP16, which
   // OutGInputU16 takes as a code for the fixed-point formats
   logic hub_fixed;
-  logic hub_fixed_q;
   afl_out_rgb_t clamped_rgb;
 
   assign hub_fixed = (out_cfg.ctrl.oetf_en && out_cfg.hub.outg_src != OUTHUB_OCSC0) ||
@@ -257,7 +256,6 @@ module afl_out_color
   always_ff @(posedge clk) begin
     if (en) begin
       hub_q <= hub_item;
-      hub_fixed_q <= hub_fixed;
       tap_rgb_q <= tap_rgb;
     end
   end
@@ -327,14 +325,38 @@ module afl_out_color
   assign color_depth = fmt_q.depth;
   assign alpha_depth = out_cfg.fmt.pixel_format == FMT_A2R10G10B10 ? DEPTH_2 : DEPTH_8;
 
+  // Each quantizer takes its own copy of the depth and of the code flag,
+  // because one register would drive the shifters of all of them. keep
+  // holds the copies apart through synthesis.
   for (genvar k = 0; k < PPC; k++) begin : g_lane
     for (genvar c = 0; c < 4; c++) begin : g_comp
+      (* keep *) afl_out_depth_e depth_q;
+      logic fixed_q;
+
+      always_ff @(posedge clk) begin
+        depth_q <= c == ALPHA ? alpha_depth : color_depth;
+      end
+
+      if (c == ALPHA) begin : g_alpha
+        assign fixed_q = 1'b0;
+      end else begin : g_color
+        (* keep *) logic copy_q;
+
+        always_ff @(posedge clk) begin
+          if (en) begin
+            copy_q <= hub_fixed;
+          end
+        end
+
+        assign fixed_q = copy_q;
+      end
+
       afl_out_quantize u_quantize (
           .clk       (clk),
           .en        (en),
           .value     (hub_q.pixel[k].color[c]),
-          .fixed     (c != ALPHA && hub_fixed_q),
-          .depth     (c == ALPHA ? alpha_depth : color_depth),
+          .fixed     (fixed_q),
+          .depth     (depth_q),
           .round_mode(out_cfg.ctrl.round_mode),
           .fp16_mode (out_cfg.ctrl.fp16_mode),
           .noise     (noise[k][c]),
