@@ -73,8 +73,8 @@ module afl_out_addr
   logic signed [XW-1:0] first_x_q;
   logic signed [XW-1:0] pair_x;
   logic signed [XW-1:0] pair_x_q;
-  afl_coord_t out_y_q;
-  afl_coord_t chroma_y_q;
+  // Each plane's row products take their own copy of the row.
+  (* keep *) afl_coord_t [PLANES-1:0] row_q;
   logic run_q1;
   logic reverse_q1;
 
@@ -107,9 +107,11 @@ module afl_out_addr
   always_ff @(posedge clk) begin
     if (en) begin
       first_x_q <= first_x;
-      pair_x_q <= pair_x;
-      out_y_q <= out_y;
-      chroma_y_q <= sub_y ? out_y >> 1 : out_y;
+      pair_x_q  <= pair_x;
+      row_q[0]  <= out_y;
+      for (int p = 1; p < PLANES; p++) begin
+        row_q[p] <= sub_y ? out_y >> 1 : out_y;
+      end
       run_q1 <= lanes_along_x;
       reverse_q1 <= falling;
     end
@@ -125,6 +127,8 @@ module afl_out_addr
   logic signed [XW-1:0] chroma_x;
   logic run_q2;
   logic reverse_q2;
+  logic [PPC-1:0][ADDR_W-1:0] lane_term_q;
+  logic lane_borrow_q;
 
   assign chroma_x = sub_x ? pair_x_q >>> 1 : first_x_q;
 
@@ -138,14 +142,17 @@ module afl_out_addr
   always_ff @(posedge clk) begin
     if (en) begin
       for (int p = 0; p < PLANES; p++) begin
-        afl_coord_t row;
-        row = p == 0 ? out_y_q : chroma_y_q;
-        row_low_q[p] <= row * pitch[p][15:0];
-        row_high_q[p] <= row * pitch[p][31:16];
+        row_low_q[p] <= row_q[p] * pitch[p][15:0];
+        row_high_q[p] <= row_q[p] * pitch[p][31:16];
         {column_carry_q[p], column_low_q[p]} <= (LowW + 1)'(base[p][LowW-1:0]) +
             (LowW + 1)'(column_bytes[p][LowW-1:0]);
         column_high_q[p] <= base[p][ADDR_W-1:LowW] + column_bytes[p][ADDR_W-1:LowW];
       end
+      // Lane steps are subtracted as the complement plus one
+      for (int k = 0; k < PPC; k++) begin
+        lane_term_q[k] <= run_q1 ? '0 : reverse_q1 ? ~lane_step_q[k] : lane_step_q[k];
+      end
+      lane_borrow_q <= !run_q1 && reverse_q1;
       run_q2 <= run_q1;
       reverse_q2 <= reverse_q1;
     end
@@ -164,19 +171,12 @@ module afl_out_addr
   logic [PLANES-1:1][1:0] chroma_carry_q;
   logic [PLANES-1:1][HighW-1:0] chroma_high_q;
   logic [PLANES-1:0][HighW-1:0] row_high_part_q;
-  logic [PPC-1:0][ADDR_W-1:0] lane_term;
-  logic [PPC-1:0] lane_borrow;
   logic [PLANES-1:0][LowW-1:0] row_low_part;
   logic [PLANES-1:0][LowW-1:0] row_shifted_part;
   logic run_q3;
   logic reverse_q3;
 
-  // Lane steps are subtracted as the complement plus one
   always_comb begin
-    for (int k = 0; k < PPC; k++) begin
-      lane_term[k]   = run_q2 ? '0 : reverse_q2 ? ~lane_step_q[k] : lane_step_q[k];
-      lane_borrow[k] = !run_q2 && reverse_q2;
-    end
     for (int p = 0; p < PLANES; p++) begin
       row_low_part[p] = row_low_q[p][LowW-1:0];
       row_shifted_part[p] = {row_high_q[p][LowW-17:0], 16'd0};
@@ -188,11 +188,11 @@ module afl_out_addr
       for (int k = 0; k < PPC; k++) begin
         logic [LowW+1:0] low;
         low = (LowW + 2)'(row_low_part[0]) + (LowW + 2)'(row_shifted_part[0]) +
-            (LowW + 2)'(column_low_q[0]) + (LowW + 2)'(lane_term[k][LowW-1:0]) +
-            (LowW + 2)'(lane_borrow[k]);
+            (LowW + 2)'(column_low_q[0]) + (LowW + 2)'(lane_term_q[k][LowW-1:0]) +
+            (LowW + 2)'(lane_borrow_q);
         lane_low_q[k] <= low[LowW-1:0];
         lane_carry_q[k] <= low[LowW+1:LowW];
-        lane_high_q[k]  <= column_high_q[0] + lane_term[k][ADDR_W-1:LowW] +
+        lane_high_q[k]  <= column_high_q[0] + lane_term_q[k][ADDR_W-1:LowW] +
             HighW'(column_carry_q[0]);
       end
       for (int p = 1; p < PLANES; p++) begin
