@@ -1876,6 +1876,55 @@ and again at ae49664) it meets the clock with 54 ps to spare, on the OETF
 lane's code into the low half products of OCSC1, and its netlist figure is
 -329 ps, from the float matrix's input register into its low half products.
 
+The shared matrices and LUT lane were then rebuilt with registered partial
+products and sums of at most 32 bits a stage (the float matrix takes 12
+clocks instead of 9, the fixed one 6 instead of 5 and the LUT lane 19
+instead of 13). Before taking them in we brought output colour's own logic
+under the same rules, so that the configuration path of the earlier attempt
+could not come back: the settings are registered as they enter, OCSC0 widens
+its inputs in a stage of its own, the address unit adds its column base and
+lane steps in halves and forms the packer's next word, and the OCSC1
+coefficients and the OETF settings have a copy per lane (see "Output color
+and formatter"). A full-rate drain now takes the quads plus 60 or 61
+clocks instead of 48 or 49. Every change was compared bit for bit with the unit of 217dcba,
+with its own matrices and LUT lane, on random jobs of both builds. The runs
+are ``make synth-large-out_color`` and ``make synth-small-out_color``:
+
+======= ===== ========== ============ ========== ======= ===========================================================================================
+commit  build slack (ps) netlist (ps) area (um2) flops   latest path by the estimate (start to end)
+======= ===== ========== ============ ========== ======= ===========================================================================================
+b327d21 large 16         -276         88,767     108,282 u_oetf.g_lane[1].g_channel[1].u_lane.g_fixed.delta_q[0] to u_oetf.g_lane[1].g_channel[1].u_lane.g_fixed.high_q[26]
+b327d21 small 8          -156         53,672     73,001  u_ocsc0.g_lane[0].u_matrix.significand_q[40] to u_ocsc0.g_lane[0].u_matrix.high_high_q[138]
+0780161 large 8          -224         89,415     108,384 u_ocsc1.g_lane[1].u_matrix.high_carry_q[54] to u_ocsc1.g_lane[1].u_matrix.sum_q[2][53]
+0780161 small 0          -225         53,597     73,051  u_ocsc1.g_lane[0].u_matrix.high_carry_q[0] to u_ocsc1.g_lane[0].u_matrix.sum_q[0][53]
+ff5dec3 large 1          -149         88,884     108,467 u_ocsc1.g_lane[3].u_matrix.bypass_q[41] to u_ocsc1.g_lane[3].u_matrix.low_low_q[0][2][25]
+ff5dec3 small 33         -268         53,631     73,100  u_ocsc1.g_lane[0].u_matrix.high_sum_q[54] to u_ocsc1.g_lane[0].u_matrix.sum_q[2][53]
+======= ===== ========== ============ ========== ======= ===========================================================================================
+
+b327d21 is the first run with the merged matrices (a4ba17d) and LUT lane
+(36addbd). The unit meets the clock in both builds, and its latest paths
+stay inside the shared arithmetic. No configuration port is on any list.
+Its netlist figure in the large build ran from the format register's depth
+into the shift and subtract of every quantizer, so 0780161 gives each
+quantizer its own copy of the depth and of the code flag. The large
+netlist figure then ran from the address unit's row register, which fed the
+products of all three planes, and the small one through the lane term
+select into the low address sums. ff5dec3 keeps a row copy per plane and
+registers the lane terms a stage earlier. Its large netlist figure (-149 ps)
+is the OETF's light register into a LUT lane's partial products. The small
+one (-268 ps) runs from the pixel format in the settings register through
+the clamp's selects into the hub register. Those selects are worked out
+from the settings in the hub stage, and registering them as job constants
+is the next step there.
+
+Against ae49664 the unit has 26,191 more flops (32 %) and 20,023 um2 more
+area (29 %) in the large build. Most of it is the shared arithmetic: at
+ff5dec3 the four float matrices of OCSC0 hold 29,355 flops, the fixed ones
+of OCSC1 9,336 and the twelve OETF lanes 9,876. The item delays beside the
+colour stages grow with their depth and now hold 11,917 flops (5,920 of them
+beside the OETF). The settings register adds 1,207 and the coefficient
+copies of OCSC1 1,536.
+
 Earlier rounds restructured each failing path without a change of latency,
 and synthesized the unit again where time allowed. TNR missed by 5 ps on the bilateral
 filter's total of five row sums (a five-input 30-bit add). The total is now
