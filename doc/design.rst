@@ -1999,6 +1999,8 @@ b327d21 small 8          -156         53,672     73,001  u_ocsc0.g_lane[0].u_mat
 0780161 small 0          -225         53,597     73,051  u_ocsc1.g_lane[0].u_matrix.high_carry_q[0] to u_ocsc1.g_lane[0].u_matrix.sum_q[0][53]
 ff5dec3 large 1          -149         88,884     108,467 u_ocsc1.g_lane[3].u_matrix.bypass_q[41] to u_ocsc1.g_lane[3].u_matrix.low_low_q[0][2][25]
 ff5dec3 small 33         -268         53,631     73,100  u_ocsc1.g_lane[0].u_matrix.high_sum_q[54] to u_ocsc1.g_lane[0].u_matrix.sum_q[2][53]
+9796bf3 large -5         -177         88,884     108,395 u_ocsc1.g_lane[1].u_matrix.low_sum_q[83] to u_ocsc1.g_lane[1].u_matrix.sum_q[2][53]
+9796bf3 small 6          -119         53,665     73,064  u_ocsc1.g_lane[0].u_matrix.low_sum_q[55] to u_ocsc1.g_lane[0].u_matrix.sum_q[1][52]
 ======= ===== ========== ============ ========== ======= ===========================================================================================
 
 b327d21 is the first run with the merged matrices (a4ba17d) and LUT lane
@@ -2016,6 +2018,15 @@ one (-268 ps) runs from the pixel format in the settings register through
 the clamp's selects into the hub register. Those selects are worked out
 from the settings in the hub stage, and registering them as job constants
 is the next step there.
+
+9796bf3 takes in the LUT lane with its wide adds split at 24 bits (28c2856).
+Output colour's own RTL is that of ff5dec3, and the large build now misses
+by 5 ps inside OCSC1's fixed matrix, on the high half of its sum (27 bits
+with the low half's carry, from ``low_sum_q`` into ``sum_q``). The small
+build meets the clock with 6 ps to spare on the same add. The large
+netlist figure (-177 ps) runs from the packer's item register through the
+emitter's take into the enables of OCSC0's matrix registers, because every
+stage of the unit moves on that one enable.
 
 Against ae49664 the unit has 26,191 more flops (32 %) and 20,023 um2 more
 area (29 %) in the large build. Most of it is the shared arithmetic: at
