@@ -1301,7 +1301,14 @@ mode. Blending and draining run at full rate at the same time.
 Output color and formatter
 --------------------------
 
-``afl_out_color`` runs OCSC0 (``afl_out_ocsc0``, the FP16 version of the
+``afl_out_color`` registers the job's output settings and the TNR enable as
+they enter, so that no configuration port drives arithmetic or an address.
+The settings hold still for a whole job, and the first quad of a job is
+drained long after ``job_start``, so the extra clock is never seen. Job
+constants worked out from the settings (image sizes in memory order, the
+OETF threshold, the address unit's lane steps) are registered once more.
+
+It runs OCSC0 (``afl_out_ocsc0``, the FP16 version of the
 float matrix, with the output's FP16 handling and the OCSC0 warnings), the
 OETF (``afl_out_oetf``: the noise threshold, then a light-address LUT lane
 per lane and channel on its own job curve) and OCSC1 (``afl_out_ocsc1``, the
@@ -1315,6 +1322,28 @@ the formatter sees a code or FP16 is one job-constant flag. ``OutGInputU16``
 sets it for every fixed-point format, so the FP16 bits of an OCSC0 result
 are clamped and quantized as a U0.16 code (0x3C00, FP16 1.0, becomes code
 15360, about 0.234). The flag never reaches alpha or the TNR tap.
+
+The three colour stages take the latencies of the shared arithmetic from
+``afl_color_pkg`` and add their own clocks, and each stage module checks the
+sum at elaboration:
+
+===== ========================= =================================================
+stage latency                   own clocks
+===== ========================= =================================================
+OCSC0 ``MAT_FLOAT_LATENCY + 2`` FP16 to FP32 widening, FP16 handling and warnings
+OETF  ``LUT_LATENCY + 2``       noise threshold and widening, saturation
+OCSC1 ``MAT_FIXED_LATENCY``     none
+===== ========================= =================================================
+
+The widening has a stage of its own because a subnormal input needs a
+leading-one search and a shift. Every stage of the unit moves on one enable,
+so no buffer or credit count is sized by the depth of the pipeline, and a
+deeper matrix or LUT lane only lengthens the item delays beside it. Each
+lane of OCSC1 multiplies by its own copy of the coefficients, and each OETF
+lookup takes its own copy of the normalization and mode bits, because one
+register would otherwise drive the first products of every lane. The copies
+are marked keep.
+
 ``afl_out_quantize`` rounds every component to n bits (2, 8, 10, 12 or 16)
 in three stages. An FP16 value below 1.0 is s 2^(e - 25) with an 11-bit
 significand s, so q = s (2^n - 1) 2^(e - 1) / 2^24 is exact. The first stage
@@ -1371,9 +1400,18 @@ with no chroma.
 ``afl_out_addr`` computes the start of the run in each plane: plane 0 at the
 quad's first memory column, the chroma planes at the chroma column of the
 first pair closed in the quad and at the chroma row, each with its own two
-16x16 row products. No 40-bit address is added in one clock. The low 20 bits
-of the row offset, column base and lane step are summed in one stage with
-their carry registered, and the high 20 bits in the next. ``afl_out_pack`` lays out each plane's elements (luma
+16x16 row products. No carry chain in the unit is longer than 32 bits. The
+column base (plane base plus column bytes) is added in two 20-bit halves and
+its carry is registered. The low 20 bits of the row offset, column base and
+lane step are then summed in one stage with their carry registered, and the
+high 20 bits in the next. The lane steps (pitch times the lane index) are job
+constants formed over two clocks. A run that falls starts at
+``last_x - (PPC - 1) - x``, and that first term is a job constant too, so
+only one subtract follows the coordinate. The packer writes a run into its
+first word and the word after it. That word address is formed in the
+address unit's last stage, from the registered low half and its carries,
+because an increment of the whole 35-bit word address would be one more
+long carry chain. ``afl_out_pack`` lays out each plane's elements (luma
 samples, U and V pairs or single samples) and rotates each run into at most
 two words, as for the RGB formats. The strobes come from the lanes for
 plane 0 and from the closed pairs for the chroma planes, so partial words at
@@ -1397,10 +1435,11 @@ build), so long rows stay well below it, but every row of a tile ends in
 partial words. The unit testbench drains every YUV format at full rate on a
 192x64 image with the target from (2, 2) to (190, 62) and ``OutFlipX``
 (``OutFlipY`` on every other format), once along rows and once down columns.
-Every run takes the quads plus the pipeline's 48 or 49 cycles (2,868 or
-2,869 for 2,820 quads in the large build, 5,689 for 5,640 in the small one),
-except planar 4:4:4 at 10, 12 and 16 bits down columns in
-the large build, which takes 3,051 cycles. There a memory row of a tile is
+Every run takes the quads plus the pipeline's 60 or 61 cycles (2,880 or
+2,881 for 2,820 quads in the large build, 5,700 or 5,701 for 5,640 in the
+small one, at b327d21 with the deeper matrices and LUT lane), except planar
+4:4:4 at 10, 12 and 16 bits down columns in the large build, which takes
+3,063 cycles. There a memory row of a tile is
 30 or 28 pixels, which spans three words in each of the three planes, nine
 segments for about eight quads. With rows that start on a 16-pixel boundary
 the same formats keep the drain rate.
@@ -2141,6 +2180,66 @@ first half product. With the shared matrix and LUT lane changes (69b81f0,
 and again at ae49664) it meets the clock with 54 ps to spare, on the OETF
 lane's code into the low half products of OCSC1, and its netlist figure is
 -329 ps, from the float matrix's input register into its low half products.
+
+The shared matrices and LUT lane were then rebuilt with registered partial
+products and sums of at most 32 bits a stage (the float matrix takes 12
+clocks instead of 9, the fixed one 6 instead of 5 and the LUT lane 19
+instead of 13). Before taking them in we brought output colour's own logic
+under the same rules, so that the configuration path of the earlier attempt
+could not come back: the settings are registered as they enter, OCSC0 widens
+its inputs in a stage of its own, the address unit adds its column base and
+lane steps in halves and forms the packer's next word, and the OCSC1
+coefficients and the OETF settings have a copy per lane (see "Output color
+and formatter"). A full-rate drain now takes the quads plus 60 or 61
+clocks instead of 48 or 49. Every change was compared bit for bit with the unit of 217dcba,
+with its own matrices and LUT lane, on random jobs of both builds. The runs
+are ``make synth-large-out_color`` and ``make synth-small-out_color``:
+
+======= ===== ========== ============ ========== ======= ===========================================================================================
+commit  build slack (ps) netlist (ps) area (um2) flops   latest path by the estimate (start to end)
+======= ===== ========== ============ ========== ======= ===========================================================================================
+b327d21 large 16         -276         88,767     108,282 u_oetf.g_lane[1].g_channel[1].u_lane.g_fixed.delta_q[0] to u_oetf.g_lane[1].g_channel[1].u_lane.g_fixed.high_q[26]
+b327d21 small 8          -156         53,672     73,001  u_ocsc0.g_lane[0].u_matrix.significand_q[40] to u_ocsc0.g_lane[0].u_matrix.high_high_q[138]
+0780161 large 8          -224         89,415     108,384 u_ocsc1.g_lane[1].u_matrix.high_carry_q[54] to u_ocsc1.g_lane[1].u_matrix.sum_q[2][53]
+0780161 small 0          -225         53,597     73,051  u_ocsc1.g_lane[0].u_matrix.high_carry_q[0] to u_ocsc1.g_lane[0].u_matrix.sum_q[0][53]
+ff5dec3 large 1          -149         88,884     108,467 u_ocsc1.g_lane[3].u_matrix.bypass_q[41] to u_ocsc1.g_lane[3].u_matrix.low_low_q[0][2][25]
+ff5dec3 small 33         -268         53,631     73,100  u_ocsc1.g_lane[0].u_matrix.high_sum_q[54] to u_ocsc1.g_lane[0].u_matrix.sum_q[2][53]
+9796bf3 large -5         -177         88,884     108,395 u_ocsc1.g_lane[1].u_matrix.low_sum_q[83] to u_ocsc1.g_lane[1].u_matrix.sum_q[2][53]
+9796bf3 small 6          -119         53,665     73,064  u_ocsc1.g_lane[0].u_matrix.low_sum_q[55] to u_ocsc1.g_lane[0].u_matrix.sum_q[1][52]
+======= ===== ========== ============ ========== ======= ===========================================================================================
+
+b327d21 is the first run with the merged matrices (a4ba17d) and LUT lane
+(36addbd). The unit meets the clock in both builds, and its latest paths
+stay inside the shared arithmetic. No configuration port is on any list.
+Its netlist figure in the large build ran from the format register's depth
+into the shift and subtract of every quantizer, so 0780161 gives each
+quantizer its own copy of the depth and of the code flag. The large
+netlist figure then ran from the address unit's row register, which fed the
+products of all three planes, and the small one through the lane term
+select into the low address sums. ff5dec3 keeps a row copy per plane and
+registers the lane terms a stage earlier. Its large netlist figure (-149 ps)
+is the OETF's light register into a LUT lane's partial products. The small
+one (-268 ps) runs from the pixel format in the settings register through
+the clamp's selects into the hub register. Those selects are worked out
+from the settings in the hub stage, and registering them as job constants
+is the next step there.
+
+9796bf3 takes in the LUT lane with its wide adds split at 24 bits (28c2856).
+Output colour's own RTL is that of ff5dec3, and the large build now misses
+by 5 ps inside OCSC1's fixed matrix, on the high half of its sum (27 bits
+with the low half's carry, from ``low_sum_q`` into ``sum_q``). The small
+build meets the clock with 6 ps to spare on the same add. The large
+netlist figure (-177 ps) runs from the packer's item register through the
+emitter's take into the enables of OCSC0's matrix registers, because every
+stage of the unit moves on that one enable.
+
+Against ae49664 the unit has 26,191 more flops (32 %) and 20,023 um2 more
+area (29 %) in the large build. Most of it is the shared arithmetic: at
+ff5dec3 the four float matrices of OCSC0 hold 29,355 flops, the fixed ones
+of OCSC1 9,336 and the twelve OETF lanes 9,876. The item delays beside the
+colour stages grow with their depth and now hold 11,917 flops (5,920 of them
+beside the OETF). The settings register adds 1,207 and the coefficient
+copies of OCSC1 1,536.
 
 Earlier rounds restructured each failing path without a change of latency,
 and synthesized the unit again where time allowed. TNR missed by 5 ps on the bilateral

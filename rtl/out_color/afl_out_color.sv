@@ -66,8 +66,14 @@ module afl_out_color
   logic pair_x_phase_q;
   logic pair_y_phase_q;
 
-  assign out_cfg = cfg.cfg.out;
-  assign tap_on = HAS_TNR && cfg.cfg.tnr.ctrl.enable;
+  // The settings are registered where they enter, so that no configuration
+  // port drives arithmetic or addresses. They hold still for the whole job,
+  // and the first quad of a job is drained long after job_start.
+  always_ff @(posedge clk) begin
+    out_cfg <= cfg.cfg.out;
+    tap_on  <= HAS_TNR && cfg.cfg.tnr.ctrl.enable;
+  end
+
   assign keep_alpha = out_cfg.alpha.fill_mode == ALPHA_FILL_DESTINATION;
   assign wide = is_wide_format(out_cfg.fmt.pixel_format);
 
@@ -222,7 +228,6 @@ module afl_out_color
   // Codes reach the formatter from the OETF on; OCSC0 gives FP16, which
   // OutGInputU16 takes as a code for the fixed-point formats
   logic hub_fixed;
-  logic hub_fixed_q;
   afl_out_rgb_t clamped_rgb;
 
   assign hub_fixed = (out_cfg.ctrl.oetf_en && out_cfg.hub.outg_src != OUTHUB_OCSC0) ||
@@ -251,7 +256,6 @@ module afl_out_color
   always_ff @(posedge clk) begin
     if (en) begin
       hub_q <= hub_item;
-      hub_fixed_q <= hub_fixed;
       tap_rgb_q <= tap_rgb;
     end
   end
@@ -321,14 +325,38 @@ module afl_out_color
   assign color_depth = fmt_q.depth;
   assign alpha_depth = out_cfg.fmt.pixel_format == FMT_A2R10G10B10 ? DEPTH_2 : DEPTH_8;
 
+  // Each quantizer takes its own copy of the depth and of the code flag,
+  // because one register would drive the shifters of all of them. keep
+  // holds the copies apart through synthesis.
   for (genvar k = 0; k < PPC; k++) begin : g_lane
     for (genvar c = 0; c < 4; c++) begin : g_comp
+      (* keep *) afl_out_depth_e depth_q;
+      logic fixed_q;
+
+      always_ff @(posedge clk) begin
+        depth_q <= c == ALPHA ? alpha_depth : color_depth;
+      end
+
+      if (c == ALPHA) begin : g_alpha
+        assign fixed_q = 1'b0;
+      end else begin : g_color
+        (* keep *) logic copy_q;
+
+        always_ff @(posedge clk) begin
+          if (en) begin
+            copy_q <= hub_fixed;
+          end
+        end
+
+        assign fixed_q = copy_q;
+      end
+
       afl_out_quantize u_quantize (
           .clk       (clk),
           .en        (en),
           .value     (hub_q.pixel[k].color[c]),
-          .fixed     (c != ALPHA && hub_fixed_q),
-          .depth     (c == ALPHA ? alpha_depth : color_depth),
+          .fixed     (fixed_q),
+          .depth     (depth_q),
           .round_mode(out_cfg.ctrl.round_mode),
           .fp16_mode (out_cfg.ctrl.fp16_mode),
           .noise     (noise[k][c]),
@@ -443,6 +471,7 @@ module afl_out_color
   logic addr_column;
   logic [PPC-1:0][ADDR_W-1:0] lane_addr;
   logic [PLANES-1:1][ADDR_W-1:0] chroma_addr;
+  logic [PLANES-1:0][WORD_ADDR_W-1:0] next_word;
   logic [PLANES-1:0][ADDR_W-1:0] plane_base;
   logic run;
   logic reverse;
@@ -482,6 +511,7 @@ module afl_out_color
       .column           (addr_column),
       .addr             (lane_addr),
       .chroma_addr      (chroma_addr),
+      .next_word        (next_word),
       .run              (run),
       .reverse          (reverse)
   );
@@ -504,6 +534,7 @@ module afl_out_color
       .chroma_valid(chroma_valid),
       .addr        (lane_addr),
       .chroma_addr (chroma_addr),
+      .next_word   (next_word),
       .run         (run),
       .reverse     (reverse),
       .item        (item)
