@@ -1747,8 +1747,9 @@ back, so every cycle the walk spends beyond 512 per tile (setup, the 17th
 quad of the right-edge tiles, the two extra rows at the bottom) stalls the
 tap.
 
-At the top level (``tnr_perf``) a 512x256 ARGB8 copy with TNR reaches 1.98
-pixels per clock, and the read bus sets that rate. With ``+stall_profile``
+At the top level (``tnr_perf``) a 512x256 ARGB8 copy with TNR reaches about
+2.0 pixels per clock (2.042 with the edge registers), and the read bus sets
+that rate. With ``+stall_profile``
 the R channel carries a beat on 70 % of the job's cycles and is withheld with
 data owed on another 27 %, so it is busy on 97 % of them. By the beat count a
 pixel reads 11.3 bytes. By the surfaces that is about 4 of source, 4.4 of previous
@@ -1840,7 +1841,46 @@ single small cells, and paths from ports carry the whole port delay, so it
 is much lower. It shows where layout repair has the most work, not whether
 the clock is met.
 
-Every row below was measured on the RTL of commit ae49664, which has the
+The runs of the current RTL are in the table below. The colour units and
+TNR changed in this round and were run on their own commits, whose RTL of
+each unit is the landed RTL (c337c1a for input colour, 9796bf3 for output
+colour, 8c3593c and 53d8374 for TNR). The other units did not change and
+were run at 217dcba. Each row is its own ``make synth-<build>-<unit>``
+call, so the set is consistent in its RTL but is not one ``make synth``
+call, and the small build whole was not run on this RTL.
+
+===== =============== ========== ============ ========== ============ =======
+build unit            slack (ps) netlist (ps) area (um2) of it macros flops
+===== =============== ========== ============ ========== ============ =======
+large front end       11         -209         46,695     1,147        97,716
+large tile scheduler  0          23           1,934      0            2,503
+large geometry        30         -302         41,584     4,403        57,153
+large chroma windows  21         -60          2,132      0            3,013
+large surface cache   3          -295         76,103     29,445       39,890
+large read DMA        10         -38          2,005      0            3,366
+large unpack and CUPS 30         -226         78,363     0            68,891
+large resampler       31         -310         309,420    40,728       331,853
+large input color     18         -1,331       322,120    30,686       385,831
+large blender         21         -218         35,699     17,612       23,113
+large TNR             4          -1,110       137,704    45,955       90,239
+large output color    -5         -177         88,884     0            108,395
+large write DMA       15         -44          6,193      1,731        8,422
+small unpack and CUPS 1          -277         78,241     0            68,891
+small resampler       22         -923         173,683    9,907        223,145
+small input color     35         -1,166       195,085    15,809       265,722
+small TNR             6          -737         117,951    28,893       86,484
+small output color    6          -119         53,665     0            73,064
+===== =============== ========== ============ ========== ============ =======
+
+Twelve of the thirteen large units meet the clock. Output colour misses
+by 5 ps on the high half of OCSC1's fixed-matrix sum, 27 bits with the low
+half's carry (``u_ocsc1.g_lane[1].u_matrix.low_sum_q`` into ``sum_q``). The
+input colour netlist figure is the fixed matrix's input register, which
+synthesis merges with the first register of its bypass delay and which then
+drives 122 loads before layout buffers it. The thirteen large units add up
+to 1,148,836 um2 and 1,220,385 flops.
+
+The earlier set follows. Every row below was measured on the RTL of commit ae49664, which has the
 strip path with every separable filter on it and the TNR frame formats. The
 set was started as one ``make -j3 -k synth``. The machine ran out of memory
 during the resampler and TNR runs and stopped them, so those two were run
@@ -2628,8 +2668,9 @@ chip, the flops that drive these inputs sit on the same clock tree, so the
 hold that the unit needs is set by the skew between the two ends, not by
 the insertion delay. Constraints that give the inputs the launching
 clock's latency, or registers where the configuration enters the unit,
-would remove most of these paths. Neither was tried, because both change
-what the other routed units were measured with.
+would remove most of these paths. The RTL has since taken the second way
+(TNR, "Registers at the edge"), which leaves the constraints of the other
+routed units as they were. The unit has not been laid out again.
 
 Verification
 ------------

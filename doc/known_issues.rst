@@ -61,8 +61,8 @@ lines of the shipped RTL, each build             >= 90 %      large 97.1 %, smal
 branches of the shipped RTL, each build          >= 90 %      large 94.5 %, small 94.8 %, see below            ``make coverage``
 cover point bins hit or listed                   every bin    249 of 249 hit (see below)                       ``make coverage``
 coverage run time on 8 cores                     about 8 min  472 s (in the CI run of c2774a8)                 ``make coverage``
-600 MHz, unit by unit (synthesis estimate)       >= 0 ps      11 of 13 units, small build whole -59 ps (see    ``make synth`` at ae49664
-                                                              below)
+600 MHz, unit by unit (synthesis estimate)       >= 0 ps      12 of 13 large units, output colour -5 ps;       ``make synth-<build>-<unit>`` (see below)
+                                                              small build whole not run on this RTL
 layout at 1,666 ps, WC and BC, routed, no DRC    every run    9 of 10 runs; TNR misses hold and setup;         ``make pnr-large-<unit>``, ``make pnr-small-<unit>``
                                                               unpack, input colour, resampler and the small
                                                               build whole not laid out (see below)
@@ -70,52 +70,56 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
                                                               (first attempt's netlist) gave no answer
 ================================================ ============ ================================================ ==========================================
 
-* Synthesis: input colour misses by 148 ps (``make synth`` at ae49664, the
-  same figure as at 69b81f0, after two attempts), from the fraction register
-  of an inverse PQ lane into a 22 x 21-bit half product of its
-  interpolation. It is 283,145 um2 with 301,686 flops, against 274,901 um2
-  and 287,506 flops before the second attempt (af8280d). The matrices now take every
-  multiplier operand from registers and keep every add of 32 bits or more
-  alone in its stage, and have left the list. A split of the fixed-point
-  matrix's inputs into halves timed 32 ps worse and was taken back. The
-  netlist figure (-307 ps) is the domain change's leading-one register into
-  its FP16 result. Splitting the interpolation's fraction in halves timed
-  33 ps worse and was taken back too. A third attempt made every multiply
-  wider than 16 x 18 bits registered ``afl_mul`` partial products, which
-  left the large build at -170 ps (the LMS-to-RGB matrix's 101-bit negate),
-  brought the small build's sizes to -36 ps, and took output colour, which
-  shares the matrices, from +54 ps to -183 ps. It is not in the RTL (design
-  notes, "Synthesis"). After three attempts this miss stands at its best
-  figure, -148 ps, with the RTL of ae49664.
-* Synthesis of the input colour unit at the small build's sizes
-  (``make synth-small-in_color`` at ad0176f) misses by 75 ps, on the ICtCp
-  matrix's products and sums after a register with a fan-out of 54. The
-  small output colour, unpack, TNR and resampler units meet (21, 7, 15 and
-  24 ps to spare), and their layouts are in the design notes.
-* The resampler now meets the clock with 31 ps to spare
-  (``make synth-large-resampler`` at 016e52a, 309,420 um2 and 331,853
-  flops), after the footprint block's row totals went into carry-save form
-  ahead of the block sum and every dot got its own coefficient register. It
-  missed by 4 ps at ae49664. Its netlist figure (-310 ps) runs from the item
-  skid buffer into the strip path's default coefficient lookup, a
-  high-fan-out select left to layout repair. At the small build's sizes the
-  resampler met with 15 ps to spare before the strip path's FP16 flags were
-  added, and has not been run since.
-* Output colour meets the clock with 54 ps to spare (``make synth`` at
-  ae49664, as at 69b81f0). Its netlist figure is -329 ps, from the float
-  matrix's input register into its low half products.
-* Synthesis: the small build taken whole misses by 59 ps (``make synth`` at
-  ae49664; not run again since every dot got its own coefficient register,
-  which removes the kind of path below), by the timing of the whole, in the resampler: a coefficient
-  register of one component's dot in the footprint block into the products
-  of another component of the same lane. The input colour path that leads
-  in that unit's own run does not lead here. The run took 75 minutes of wall
-  time and 8.6 GB at its peak, more than the 7.1 GB of earlier runs, so it
-  must not share the machine with other large jobs. Its netlist figure
-  (-836 ps) is the record expander's slot register into the default
-  coefficients of the strip path's plan. Earlier it missed by 46 ps at
-  b9f8b2c on the RGB-to-LMS matrix path that input colour has since
-  restructured.
+* Synthesis: the colour arithmetic was rebuilt so that every multiply wider
+  than 16 x 18 bits is registered ``afl_mul`` partial products, no stage
+  holds a carry chain longer than 32 bits, and leading-one searches and
+  normalizing shifts have stages of their own (design notes, "Synthesis").
+  The results stay bit-identical. Input colour now meets the clock, with
+  18 ps to spare in the large build (``make synth-large-in_color`` at
+  c337c1a, 322,120 um2, 385,831 flops) and 35 ps at the small build's sizes
+  (``make synth-small-in_color``, 195,085 um2, 265,722 flops). The margin is
+  thin: two runs of the same matrix RTL with other tone map RTL missed by
+  58 ps and 180 ps, on carry chains of about 30 full adders inside the
+  fixed matrix (its 31-bit high sum) and the float matrix (a 26-bit
+  segment of the negated sum). Segments of about 20 bits would take those
+  paths away. Against ae49664 the unit has 28 % more flops and 14 % more
+  area, mostly the partial products and the longer delays beside them.
+* Output colour misses by 5 ps in the large build
+  (``make synth-large-out_color`` at 9796bf3, the landed RTL, 88,884 um2,
+  108,395 flops), inside OCSC1's fixed matrix on the high half of its sum
+  (``low_sum_q`` into ``sum_q``, 27 bits with the low half's carry). The
+  same output colour RTL met with 1 ps to spare at ff5dec3, before the LUT
+  lane split its adds at 24 bits, which moved the estimate's wires. The
+  small build's sizes meet with 6 ps to spare. This was the second attempt
+  of the new arithmetic, so the miss is listed at -5 ps. The unit has 32 %
+  more flops and 29 % more area than at ae49664. About 4,200 flops of the
+  float matrices' and 960 of the fixed matrices' bypass delays are never
+  used by output colour (OCSC0 keeps bypassed colours in its own delay and
+  OCSC1 is always enabled), but synthesis keeps them.
+* The TNR unit meets the clock with its edge registers, by 4 ps in the
+  large build (``make synth-large-tnr`` at 8c3593c, 137,704 um2, 90,239
+  flops) and 6 ps at the small build's sizes (``make synth-small-tnr`` at
+  53d8374).
+* The other ten large-build units were synthesized at 217dcba, whose RTL of
+  those units is the landed RTL (``make synth-large-<unit>``): all meet, the
+  resampler with 31 ps, unpack 30, geometry 30, front end 11, cache 3 and
+  the rest as in the design notes. At the small build's sizes unpack meets
+  with 1 ps and the resampler with 22 ps (173,683 um2, 223,145 flops). These
+  runs, the colour runs and the TNR runs are separate calls on commits with
+  the same RTL of each unit, not one ``make synth`` call.
+* The small build taken whole has not been synthesized on the landed RTL.
+  It missed by 59 ps at ae49664, in the resampler, on a coefficient register
+  of one component's dot into the products of another component of the
+  same lane, a path that every dot's own coefficient register has since
+  removed. That run took 75 minutes of wall time and 8.6 GB at its peak.
+* The input colour netlist figure is about -1,300 ps in every run of the
+  new arithmetic: synthesis merges the fixed matrix's input register with
+  the first register of its bypass delay, which then drives 122 loads before
+  layout buffers it. Output colour's netlist figure is -177 ps (large), from
+  the packer's item register through the emitter's take into the single
+  enable of every stage; an output skid buffer would start that enable from
+  registers.
+
 * ``bus_moments``, ``mesh_moments`` and ``tnr_moments`` abort and reset the
   block during descriptor, mesh and TNR reads and with only writes in
   flight, and ``yuv_warp_bypass`` runs YUV sources under perspective and
@@ -241,19 +245,11 @@ The runs are listed in the layout section of the design notes.
   complete run (the second attempt) gives WC setup -95.1 ps, WC hold
   -161.8 ps, BC setup 651.2 ps and BC hold -127.5 ps. Nearly every failing
   hold end starts at a configuration input, whose early delay of 20 ps is
-  set against a clock tree of about 490 ps at WC. We registered every
-  input where it enters the unit (settings and job controls delayed
-  together, read responses registered, requests and segments through skid
-  buffers). The TNR rows passed with it (``tnr_perf`` 2.063,
-  ``tnr_perf_nv12`` 2.830), each of the 2,081 configuration bits with a load
-  then drove one flop and nothing else, and ``make synth-small-tnr`` met the
-  clock with 6 ps to spare. But ``out_write_weights`` (large build, seed 2),
-  which passed before, then failed its grant check: after an AW stall the
-  output client took 8 bursts in a row at weight 1. The arbiter's bound
-  checker, which sees the requests, stayed silent, so the test's assumption
-  that every client has a burst ready after a stall probably broke, but we
-  did not show it, and the change is not in the RTL. It has not been laid
-  out.
+  set against a clock tree of about 490 ps at WC. The unit now registers
+  every input where it enters (design notes, "Registers at the edge"): in
+  the large build's netlist each of the 2,157 configuration bits with a
+  load drives the D pin of one register and nothing else
+  (``make synth-large-tnr`` at 8c3593c). It has not been laid out since.
 * The small TNR layout times a partly empty unit. The small build has no
   TNR, so in ``make synth-small-tnr`` the unit's enable is a constant 0 and
   synthesis removes the tile opening and the tap's data path (the tap data,
@@ -613,13 +609,49 @@ Weaknesses found by reasoning or review
   driven either. The wider LMS to RGB
   accumulator matters only for rounding ties and results of 2^33 or more, so
   only ``tb_afl_mat34`` notices its removal.
-* ``out_write_weights`` judges the grants after a long AW stall on the
-  assumption that every client has a burst ready by then. A change of the
-  random draws gave a draw in which only the output client had bursts after
-  a stall, and the test reported 27 grants in a row for it although no other
-  client was waiting. The arbiter was right; its share rule is now also
-  asserted in a bound checker (``afl_arb_wrr_chk``), which sees the requests,
-  but the test's own judgement can still misfire under other draws.
+* ``out_write_weights`` no longer judges the runs of grants it sees on AW
+  after a stall, because the bus does not show which clients have a burst
+  ready. With the TNR edge registers, seed 2 of the large build showed the
+  output client taking 8 bursts in a row at weight 1 after the stall that
+  ended in cycle 47,174. A trace of the arbiter's requests showed that
+  neither TNR nor alpha had a burst during that stall or during any of those
+  grants (TNR had written every tile it had received, and the tap offered no
+  quad while the output was stalled). The share rule and the order of turns
+  are asserted on the arbiter's requests by ``afl_arb_wrr_chk``
+  (``a_share_limit``, ``a_grant_order``) in every run, and mutants M68 and
+  M69 show that the checker catches a turn one grant too long and a turn
+  passed backwards. The test now prints the runs and still requires one
+  stall followed by runs of all three clients. Its stalls create little
+  contention: during the traced stall only the output client was eligible
+  for 2,000 cycles, and in the small build only one client is active, so
+  contention at the top is exercised mainly by the TNR rows.
+* The colour arithmetic's new pipeline is compared bit for bit with the
+  reference model in ``tb_afl_mat34``, ``tb_afl_lut_lane`` and the new
+  ``tb_afl_in_color_tone`` (random operands and their corner values, every
+  parameter set in the design), and each block was also compared with a
+  frozen copy of the earlier RTL outside the repository. Three limits of the
+  blocks lie outside what any job can give them, and the model and the RTL
+  differ there. The LMS to RGB matrix with ``WIDE_INPUT`` gives an infinity
+  of the wrong sign when inputs near 2^20 meet the largest coefficients,
+  because its 101-bit sum wraps, while the direct inverse PQ scaling keeps
+  its inputs below 524,032. The LUT lane's light address does not follow
+  U = floor(m F) for finite inputs of 65520 and more (x = 5.2e8 with F = 8
+  reads the curve's end although U is below 2^32), while both matrices in
+  front of a light address give an infinity from 65520 on. The float
+  matrices do not follow the model for FP32 subnormal inputs, which no stage
+  produces. The unit rows now draw inputs inside those ranges.
+* The input colour unit registers its slot settings, ``job_start`` and
+  ``job_active`` where they enter, so it sees each job one clock late. That
+  is safe only while no quad is in the unit at a job start, which the
+  unit's checker asserts (``a_empty_at_start``). The gap inverses of the
+  tone map are now ready 28 clocks after the start.
+* Informal fault trials on copies of the new colour blocks (outside the
+  project, not mutant rows) left some one-line faults uncaught by the unit
+  rows: loop bounds, and changes that gave no output difference in range
+  over 400,000 random vectors per parameter set. Two survivors on line 30 of
+  ``afl_quotient`` were not shown to be equivalent. None of the new lines
+  has a row in ``dv/mutants/table.txt`` yet, and the new colour unit
+  testbenches are not in the coverage rows.
 * ``color_random`` (large, seed 1) used to kill mutants M34 and M40 and no
   longer reaches either fault: its six jobs match the model with both. The
   cause was not looked into; the two rows now name ``color_curve_change``.
@@ -631,8 +663,12 @@ Weaknesses found by reasoning or review
 * Mutant M50 (strip path, horizontal stage) survives and is waived. It
   changes the column given to a tap past the 32-column window, and such a
   tap always has a zero coefficient, so no test sees it. That rests on the
-  plans keeping every tap of a result inside the window, which no checker
-  asserts yet. No mutant row can be waived after it.
+  plans keeping every tap of a result inside the window, which
+  ``a_plan_taps_inside`` in the horizontal stage's checker now asserts.
+  Plans with ``one`` are left out, because they carry the filter's
+  coefficients past the window while the stage passes tap 0 through. M50
+  still survives with the assertion, because its fault is inside the stage
+  and the assertion watches the plans that enter it.
 * CI time: ``.ci/run`` from a fresh clone of c2774a8 with an empty HOME on
   8 cores took 1,881 s (test command 1,866 s), 81 s over the 30 minutes,
   beside one synthesis job during the first seven minutes of ``make test``.
