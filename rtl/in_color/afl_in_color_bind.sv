@@ -2,6 +2,7 @@
 bind afl_in_color afl_in_color_chk u_afl_in_color_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .job_start     (cfg.job_start),
     .quad_in_valid (quad_in.valid),
     .quad_in_ready (quad_in.ready),
     .quad_in_data  (quad_in.data),

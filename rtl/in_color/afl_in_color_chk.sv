@@ -2,6 +2,7 @@
 module afl_in_color_chk (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    job_start,
     input logic                    quad_in_valid,
     input logic                    quad_in_ready,
     input afl_pkg::afl_src_quad_t  quad_in_data,
@@ -49,6 +50,12 @@ module afl_in_color_chk (
 
   a_no_extra_output :
   assert property (@(posedge clk) disable iff (!rst_n) delivered <= accepted);
+
+  // The unit registers the job's settings where they enter, so a quad in the
+  // unit at a job start would still see the old job's settings
+  a_empty_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_start |-> !quad_in_valid && accepted == delivered);
 
   c_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) quad_out_valid && !quad_out_ready);
