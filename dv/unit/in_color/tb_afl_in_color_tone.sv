@@ -27,6 +27,7 @@ module tb_afl_in_color_tone;
   logic en;
   logic enable;
   afl_tm_cfg_t tone;
+  logic [$clog2(NUM_SLOTS)-1:0] slot;
   afl_tm_cfg_t [NUM_SLOTS-1:0] slot_tone;
   logic [NUM_SLOTS-1:0][1:0][24:0] slot_gap_inverse;
   logic [1:0][24:0] gap_inverse;
@@ -55,19 +56,9 @@ module tb_afl_in_color_tone;
       .gap_inverse(slot_gap_inverse)
   );
 
-  afl_in_color_tone u_tone (
-      .clk        (clk),
-      .en         (en),
-      .enable     (enable),
-      .tone       (tone),
-      .gap_inverse(gap_inverse),
-      .header     (header),
-      .in_value   (in_value),
-      .rd_addr    (rd_addr),
-      .rd_data    (rd_data),
-      .end_entry  (end_entry),
-      .out_value  (out_value)
-  );
+  // Implicit ports, so that the slot settings (slot_tone, slot) are wired
+  // wherever the map takes them
+  afl_in_color_tone u_tone (.*);
 
   afl_lut_bank #(
       .INTERVALS(Intervals)
@@ -448,6 +439,7 @@ module tb_afl_in_color_tone;
     wr_mask = '0;
     end_en = 1'b0;
     tone = '0;
+    slot = '0;
     gap_inverse = '0;
     in_value = '0;
     valid_pipe = '0;
@@ -497,6 +489,7 @@ module tb_afl_in_color_tone;
           item = draw();
           enable = item.enable;
           tone = slot_tone[item.slot];
+          slot = item.slot;
           gap_inverse = slot_gap_inverse[item.slot];
           for (int c = 0; c < 3; c++) in_value[c] = P_W'(item.in_value[c]);
           if (feed) begin
