@@ -2,6 +2,7 @@ rtl/pkg/afl_pkg.sv
 rtl/common/fp16/afl_fp16_pkg.sv
 rtl/common/color/afl_color_pkg.sv
 rtl/common/afl_ram_pkg.sv
+rtl/common/afl_mul.sv
 rtl/common/afl_ram_nr1w.sv
 rtl/common/color/afl_lut_bank.sv
 rtl/common/color/afl_lut_lane.sv
