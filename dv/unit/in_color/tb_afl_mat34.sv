@@ -18,6 +18,7 @@ module tb_afl_mat34;
     KIND_CANCEL,
     KIND_POWER,
     KIND_OVERFLOW,
+    KIND_CARRY,
     KIND_FIXED_TIE,
     KIND_FIXED_SATURATE,
     KIND_FIXED_CANCEL,
@@ -348,6 +349,16 @@ module tb_afl_mat34;
         row[0] = sign ? -65536 : 65536;
         row[1] = -row[0];
       end
+      KIND_CARRY: begin
+        // 2^e less the finest step carries through every bit of the sum
+        exponent = signed_range(low, high);
+        x[0] = power32(1'b0, exponent);
+        x[1] = power32(1'b0, low);
+        row[0] = sign ? -65536 : 65536;
+        row[1] = sign ? 1 : -1;
+        row[2] = 0;
+        if ($urandom_range(0, 1) == 0) row[3] = sign ? 1 : -1;
+      end
       default: begin
         // around 65520, where both results become infinite
         half = $urandom_range(0, 1) ? 16'h7BFF : 16'h7BFE - 16'($urandom_range(0, 3));
@@ -428,7 +439,8 @@ module tb_afl_mat34;
     else if (pick < 76) s.kind = KIND_TIE32;
     else if (pick < 81) s.kind = KIND_CANCEL;
     else if (pick < 86) s.kind = KIND_POWER;
-    else if (pick < 90) s.kind = KIND_OVERFLOW;
+    else if (pick < 88) s.kind = KIND_OVERFLOW;
+    else if (pick < 92) s.kind = KIND_CARRY;
     else if (pick < 94) s.kind = KIND_FIXED_TIE;
     else if (pick < 97) s.kind = KIND_FIXED_SATURATE;
     else s.kind = KIND_FIXED_CANCEL;
@@ -446,7 +458,11 @@ module tb_afl_mat34;
     end
 
     // row 0 takes the pattern, row 1 its negation, row 2 stays random
-    if (s.kind >= KIND_TIE16 && s.kind <= KIND_OVERFLOW) begin
+    if (s.kind == KIND_CARRY) begin
+      s.codes[1]  = 1;
+      s.values[1] = 1;
+    end
+    if (s.kind >= KIND_TIE16 && s.kind <= KIND_CARRY) begin
       bit wide;
       bit [31:0] x[3];
       wide = $urandom_range(0, 2) == 0;
