@@ -1103,6 +1103,46 @@ stages. For example, T = 12 gives 12 x 2^-13 = 0x1600, and a result of
 0x15FF or less in magnitude becomes +0. Infinities and NaN lie above every
 pattern and are never cleared.
 
+Unit tests. Three unit testbenches compare the colour arithmetic bit for bit
+with the reference model, and each places every parameter set that the
+design uses. Every result is compared in the clock where it is due after
+exactly the block's latency in enabled clocks, while ``en`` is held low in
+phases of none to three quarters of the clocks. The matrix, the curve
+settings and the slot change with every item, so a block must carry them
+with the item. The counts below are those of seed 1 at a1412dd
+(``make test TESTS=unit:in_color``).
+
+========================== ================================== ==========================================
+testbench                  blocks                             vectors
+========================== ================================== ==========================================
+``tb_afl_mat34``           fixed matrix at 20 and 28 bits,    186,816 products, a third of them drawn
+                           float matrix to FP32, to FP16 and  patterns (ties, exact cancellation, negated
+                           to FP16 with ``WIDE_INPUT``        powers of two, carries, 65520)
+``tb_afl_lut_lane``        the five lanes (EOTF, PQ, tone,    200,000 lookups per lane over four curve
+                           inverse PQ, OETF) with their banks layouts, 30 % at chosen entries
+``tb_afl_in_color_tone``   tone map, gap setup and a          150,000 items over six rounds of curves and
+                           1,024-interval bank                slot settings
+========================== ================================== ==========================================
+
+The corner values are the ones where such blocks usually go wrong: signed
+zeros, FP16 subnormals and the smallest and largest normals, infinities and
+NaNs with payloads, coefficients of 0, plus and minus one step and the two
+S5.16 extremes, fixed-point saturation and its rounding halves. The lanes get
+the first and last valid entries, the end entry, fractions of 0, a half and
+all ones, octave and segment boundaries of U, and direct scalings with zero,
+subnormal and non-finite ``BitpLutFpScale``. The tone map gets I at the
+region bounds and the curve's ends, bounds that touch or are reversed, and
+chroma at the 28-bit limits.
+
+Inputs stay within what can reach each block. Float matrix inputs are
+multiples of 2^-44 below 2^16, or for the wide form multiples of 2^-48 below
+2^19. A light address gets finite values below 65520 only, because the
+matrix in front of it gives an infinity from there on. Outside these ranges
+the blocks do not follow the model. For example, a sum near 2^36 from wide
+inputs near 2^20 and the largest coefficients comes out as the infinity of
+the wrong sign, and the lane reads the end of the curve for x = 5.2e8 with
+F = 8, where U is below 2^32.
+
 Blender
 -------
 
