@@ -5,8 +5,8 @@ module tb_afl_in_color_tone;
   import afl_color_pkg::*;
   import afl_model_pkg::*;
 
-  localparam int unsigned Rounds = 6;
-  localparam int unsigned VectorsPerRound = 25000;
+  localparam int unsigned Rounds = 16;
+  localparam int unsigned VectorsPerRound = 40000;
   localparam int unsigned Intervals = TONE_ENTRIES - 1;
   localparam int unsigned WordAddrW = $clog2(Intervals / 8);
   localparam int unsigned SetupLimit = 1000;
@@ -132,7 +132,7 @@ module tb_afl_in_color_tone;
   task automatic draw_bounds(afl_slot_color c);
     int unsigned bounds[4];
     case ($urandom_range(
-        0, 7
+        0, 9
     ))
       0: begin
         bounds[0] = $urandom_range(0, 16383);
@@ -141,10 +141,11 @@ module tb_afl_in_color_tone;
         bounds[3] = bounds[2] + $urandom_range(0, 2);
       end
       1: foreach (bounds[k]) bounds[k] = $urandom_range(0, 65535);
-      2: begin
+      2, 3: foreach (bounds[k]) bounds[k] = $urandom_range(0, 16383);
+      4: begin
         bounds = '{0, 0, 16383, 16383};
       end
-      3: begin
+      5: begin
         bounds = '{16383, 16384, 65534, 65535};
       end
       default: begin
