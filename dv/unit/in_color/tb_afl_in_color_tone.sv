@@ -141,7 +141,13 @@ module tb_afl_in_color_tone;
         bounds[3] = bounds[2] + $urandom_range(0, 2);
       end
       1: foreach (bounds[k]) bounds[k] = $urandom_range(0, 65535);
-      2, 3: foreach (bounds[k]) bounds[k] = $urandom_range(0, 16383);
+      2: foreach (bounds[k]) bounds[k] = $urandom_range(0, 16383);
+      3: begin
+        // the mid region reversed, so x can lie past mt_end and below mt_start
+        foreach (bounds[k]) bounds[k] = $urandom_range(0, 16383);
+        bounds.sort();
+        bounds = '{bounds[0], bounds[2], bounds[1], bounds[3]};
+      end
       4: begin
         bounds = '{0, 0, 16383, 16383};
       end
@@ -181,8 +187,8 @@ module tb_afl_in_color_tone;
     return t;
   endfunction
 
-  // Curve of a round: random, the identity (T = t up to the top interval),
-  // a monotone shape or random on a full layout
+  // Curve of a round: random, a straight line through 0, a monotone shape
+  // or random on a full layout
   task automatic draw_curve(int round);
     case (round % 4)
       0: begin
@@ -190,8 +196,13 @@ module tb_afl_in_color_tone;
         curve.fill_random();
       end
       1: begin
+        // slope 1, 2 or 1/2, so that T = t, 2t or t / 2 exactly
+        int unsigned slope;
+        slope = (round / 4) % 3 == 1 ? 128 : ((round / 4) % 3 == 2 ? 32 : 64);
         curve.uniform_layout();
-        foreach (curve.value[1][i]) curve.value[1][i] = i * 64 > 65535 ? 16'hFFFF : 16'(i * 64);
+        foreach (curve.value[1][i]) begin
+          curve.value[1][i] = i * slope > 65535 ? 16'hFFFF : 16'(i * slope);
+        end
       end
       2: begin
         afl_random_shape shape;
@@ -293,7 +304,7 @@ module tb_afl_in_color_tone;
       2: x = c.mt_end;
       default: x = c.ht_start;
     endcase
-    x += longint'($urandom_range(0, 2)) - 1;
+    x += longint'($urandom_range(0, 3) == 0 ? $urandom_range(0, 2) : 1) - 1;
     if (x < 0) x = 0;
     case ($urandom_range(
         0, 2
