@@ -1109,7 +1109,7 @@ design uses. Every result is compared in the clock where it is due after
 exactly the block's latency in enabled clocks, while ``en`` is held low in
 phases of none to three quarters of the clocks. The matrix, the curve
 settings and the slot change with every item, so a block must carry them
-with the item. The counts below are those of seed 1 at a1412dd
+with the item. The counts below are those of seed 1 at 879454a
 (``make test TESTS=unit:in_color``).
 
 ========================== ================================== ==========================================
@@ -1120,7 +1120,7 @@ testbench                  blocks                             vectors
                            to FP16 with ``WIDE_INPUT``        powers of two, carries, 65520)
 ``tb_afl_lut_lane``        the five lanes (EOTF, PQ, tone,    200,000 lookups per lane over four curve
                            inverse PQ, OETF) with their banks layouts, 30 % at chosen entries
-``tb_afl_in_color_tone``   tone map, gap setup and a          150,000 items over six rounds of curves and
+``tb_afl_in_color_tone``   tone map, gap setup and a          640,000 items over 16 rounds of curves and
                            1,024-interval bank                slot settings
 ========================== ================================== ==========================================
 
@@ -1131,8 +1131,9 @@ S5.16 extremes, fixed-point saturation and its rounding halves. The lanes get
 the first and last valid entries, the end entry, fractions of 0, a half and
 all ones, octave and segment boundaries of U, and direct scalings with zero,
 subnormal and non-finite ``BitpLutFpScale``. The tone map gets I at the
-region bounds and the curve's ends, bounds that touch or are reversed, and
-chroma at the 28-bit limits.
+region bounds and the curve's ends, bounds that touch or are reversed,
+straight curves that give T = t, 2t and t / 2 exactly, and chroma at the
+28-bit limits.
 
 Inputs stay within what can reach each block. Float matrix inputs are
 multiples of 2^-44 below 2^16, or for the wide form multiples of 2^-48 below
