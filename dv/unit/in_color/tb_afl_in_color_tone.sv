@@ -56,9 +56,21 @@ module tb_afl_in_color_tone;
       .gap_inverse(slot_gap_inverse)
   );
 
-  // Implicit ports, so that the slot settings (slot_tone, slot) are wired
-  // wherever the map takes them
-  afl_in_color_tone u_tone (.*);
+  afl_in_color_tone u_tone (
+      .clk        (clk),
+      .en         (en),
+      .enable     (enable),
+      .tone       (tone),
+      .slot_tone  (slot_tone),
+      .slot       (slot),
+      .gap_inverse(gap_inverse),
+      .header     (header),
+      .in_value   (in_value),
+      .rd_addr    (rd_addr),
+      .rd_data    (rd_data),
+      .end_entry  (end_entry),
+      .out_value  (out_value)
+  );
 
   afl_lut_bank #(
       .INTERVALS(Intervals)
