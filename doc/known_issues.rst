@@ -329,7 +329,11 @@ Not built yet
   unpack chroma row writes its vertical and horizontal ``afl_mul`` places
   as two loops of the same shape, and the test runner, the formal order
   and the mutant runner each read their time tables with the same few
-  lines.
+  lines. In the pipelined colour arithmetic the duplicates tool lists
+  the tone map unit test's curve loader, which repeats that of
+  ``tb_afl_lut_lane``, the fixed matrix's four partial product places
+  written out one by one, and repeated segment-add shapes inside
+  ``afl_lut_lane``. They were left as they are.
 
 Not tested
 ----------
