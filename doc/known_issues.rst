@@ -56,10 +56,10 @@ tag-stage stall share of those downscales        reported     5 taps: 0.0 / 0.0 
                                                               0.0 / 10.4 %
 TNR at 1:1, keeping up with the drain            4 px/clk     3.591 in its unit testbench, 2.042 at the top   ``make regress`` (tb_afl_tnr, tnr_perf)
 TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.753 in its unit testbench, 2.833 at the top   ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
-lines of the shipped RTL, each build             >= 90 %      large 97.1 %, small 97.3 %, see below            ``make coverage``
-branches of the shipped RTL, each build          >= 90 %      large 94.5 %, small 94.8 %, see below            ``make coverage``
+lines of the shipped RTL, each build             >= 90 %      large 97.3 %, small 97.6 %, see below            ``make coverage``
+branches of the shipped RTL, each build          >= 90 %      large 94.8 %, small 95.2 %, see below            ``make coverage``
 cover point bins hit or listed                   every bin    249 of 249 hit (see below)                       ``make coverage``
-coverage run time on 8 cores                     about 8 min  472 s (in the CI run of c2774a8)                 ``make coverage``
+coverage run time on 8 cores                     about 8 min  300 s (in the CI run of 2f16687)                 ``make coverage``
 600 MHz, unit by unit (synthesis estimate)       >= 0 ps      12 of 13 large units, output colour -5 ps;       ``make synth-<build>-<unit>`` (see below)
                                                               small build whole not run on this RTL
 layout at 1,666 ps, WC and BC, routed, no DRC    every run    9 of 10 runs; TNR misses hold and setup;         ``make pnr-large-<unit>``, ``make pnr-small-<unit>``
@@ -672,15 +672,12 @@ Weaknesses found by reasoning or review
   coefficients past the window while the stage passes tap 0 through. M50
   still survives with the assertion, because its fault is inside the stage
   and the assertion watches the plans that enter it.
-* CI time: ``.ci/run`` from a fresh clone of c2774a8 with an empty HOME on
-  8 cores took 1,881 s (test command 1,866 s), 81 s over the 30 minutes,
-  beside one synthesis job during the first seven minutes of ``make test``.
-  Every target passed (per-target times in ``dv/README.rst``). The mutant
-  proofs of M39, M47 and M55 have since moved to ``make regress``, and
-  ``dv/ci_budget.py`` then gives 1,677 s with 8 jobs and 3,074 s with
-  ``JOBS=2``. Neither figure has been measured by a CI run, and the two-job
-  one rests on a run of an older row set. The earlier runs at 727721f took
-  2,239 s on an idle 8-core machine.
+* CI time: ``.ci/run`` from a fresh clone of 2f16687 with an empty HOME on
+  8 cores, with nothing else running, passed in 943 s of wall clock (test
+  command 932 s: ``make test`` 467 s, ``make coverage`` 300 s,
+  ``make mutants`` 83 s, ``make formal`` 43 s). A run with two jobs has not
+  been measured; ``dv/ci_budget.py`` gives 3,076 s for it from the recorded
+  row times, which predate this run's faster ``make test``.
 * ``make regress`` at 221c0aa (the landed RTL) ran 365 rows: 357 passed
   and the eight known-failing rate rows failed as known, and the mutant
   proofs of M39, M47 and M55 were proved equivalent, in 2,057 s of wall
