@@ -648,6 +648,10 @@ Weaknesses found by reasoning or review
   is safe only while no quad is in the unit at a job start, which the
   unit's checker asserts (``a_empty_at_start``). The gap inverses of the
   tone map are now ready 28 clocks after the start.
+* Output colour registers its output settings and TNR enable where they
+  enter, and its job constants (threshold, lane steps, run start) a clock
+  after that, so it too relies on no quad being in the unit in the first
+  clocks of a job. Its checker does not assert this yet.
 * Informal fault trials on copies of the new colour blocks (outside the
   project, not mutant rows) left some one-line faults uncaught by the unit
   rows: loop bounds, and changes that gave no output difference in range
