@@ -74,6 +74,12 @@ endif
 ifeq ($(DESIGN_NAME),afl_syn_out_color)
 export SETUP_SLACK_MARGIN = 80
 endif
+# The large TNR unit's first layout missed BC hold by 2.2 ps on one path
+# from a core register into a write FIFO macro, whose Liberty has one
+# corner only. Its hold repair keeps 15 ps in hand.
+ifeq ($(DESIGN_NAME),afl_syn_tnr)
+export HOLD_SLACK_MARGIN = 15
+endif
 
 # Hooks
 export POST_SYNTH_TCL = $(AFL_PNR_DIR)/drop_open_ports.tcl
