@@ -132,9 +132,11 @@ synth-large-% synth-small-%: | build
 
 # Layout of synthesized netlists on ASAP7 at the worst and best corners. Units
 # of the large build past 40,000 cells are laid out at the small build's sizes
-# (synth-small-<unit> first). PNR_NETLISTS names the folder of synthesis runs
+# (synth-small-<unit> first), except TNR, which the small build lacks, so that
+# synthesis at its sizes removes most of the unit. PNR_NETLISTS names the
+# folder of synthesis runs
 PNR_NETLISTS ?= build/synth
-PNR_LARGE_UNITS ?= sched planes rd_dma wr_dma
+PNR_LARGE_UNITS ?= sched planes rd_dma wr_dma tnr
 PNR_SMALL_UNITS ?= $(filter-out $(PNR_LARGE_UNITS),$(SYNTH_UNITS))
 PNR_RUNS ?= $(addprefix large-,$(PNR_LARGE_UNITS)) $(addprefix small-,$(PNR_SMALL_UNITS)) small-top
 
