@@ -2711,7 +2711,33 @@ the insertion delay. Constraints that give the inputs the launching
 clock's latency, or registers where the configuration enters the unit,
 would remove most of these paths. The RTL has since taken the second way
 (TNR, "Registers at the edge"), which leaves the constraints of the other
-routed units as they were. The unit has not been laid out again.
+routed units as they were.
+
+With the edge registers the TNR unit was laid out at the large build's
+sizes, on the netlist of ``make synth-large-tnr`` at 8c3593c (the landed
+TNR RTL), with ``make pnr-large-tnr PNR_CORES=8`` alone on the machine. The
+first attempt, with the settings of the other runs, routed with no DRC
+violation and met setup at both corners and hold at WC, but missed hold at
+BC by 2.2 ps on one path, from a core result register into a write FIFO
+macro (``fakeregfile_32x46``), whose Liberty view has one corner only. The
+second attempt keeps 15 ps of hold in hand during repair
+(``HOLD_SLACK_MARGIN`` for this unit in ``pnr/config.mk``) and meets both
+corners.
+
+==================  =======  ======  ========  ======  ========  =======  ========  =======  ===  ======  =======  =======
+run                 cells    macros  area um2  util %  WC setup  WC hold  BC setup  BC hold  DRC  routed  minutes  peak GB
+==================  =======  ======  ========  ======  ========  =======  ========  =======  ===  ======  =======  =======
+large/tnr, first    828,492  176     155,748   51      40.7      39.2     772.3     -2.2     0    yes     22.7     12.0
+large/tnr, second   831,132  176     155,852   51      18.9      37.4     761.0     6.0      0    yes     23.9     12.0
+==================  =======  ======  ========  ======  ========  =======  ========  =======  ===  ======  =======  =======
+
+The registered edge did what it was for. Hold repair after the clock tree
+inserted about 50,000 buffers on the short paths from the inputs, each in
+front of a register with the whole period for setup, and left no hold
+violation with the worst setup at +36 ps, where the small unit's runs had
+ended at -95 ps of setup and -162 ps of hold. Both runs used eight cores.
+The other routed units were laid out with the same constraints and were not
+run again.
 
 Verification
 ------------

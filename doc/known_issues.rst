@@ -62,9 +62,10 @@ cover point bins hit or listed                   every bin    249 of 249 hit (se
 coverage run time on 8 cores                     about 8 min  300 s (in the CI run of 2f16687)                 ``make coverage``
 600 MHz, unit by unit (synthesis estimate)       >= 0 ps      12 of 13 large units, output colour -5 ps;       ``make synth-<build>-<unit>`` (see below)
                                                               small build whole not run on this RTL
-layout at 1,666 ps, WC and BC, routed, no DRC    every run    9 of 10 runs; TNR misses hold and setup;         ``make pnr-large-<unit>``, ``make pnr-small-<unit>``
-                                                              unpack, input colour, resampler and the small
-                                                              build whole not laid out (see below)
+layout at 1,666 ps, WC and BC, routed, no DRC    every run    the 10 runs made meet (TNR at the large build's  ``make pnr-large-<unit>``, ``make pnr-small-<unit>``
+                                                              sizes); unpack, input colour, resampler and
+                                                              the small build whole not laid out; output
+                                                              colour laid out on older RTL (see below)
 routed netlists proved equal to the RTL          every run    8 of the 9 runs that met; output colour          ``make equiv-<build>-<unit>`` with ``EQUIV_NETLIST``
                                                               (first attempt's netlist) gave no answer
 ================================================ ============ ================================================ ==========================================
@@ -235,26 +236,22 @@ routed netlists proved equal to the RTL          every run    8 of the 9 runs th
 Layout
 ------
 
-``make pnr`` does not pass. Nine runs meet both corners, the small TNR
-unit misses hold and setup after two attempts, and four runs were not made.
+``make pnr`` does not pass. Ten runs meet both corners (TNR at the large
+build's sizes since this round), and four were not made. The output
+colour layout is of its RTL at ae49664; its RTL has changed since and it
+has not been laid out again.
 The runs are listed in the layout section of the design notes.
 
-* The small TNR unit (``make pnr-small-tnr``, 623,759 cells) routes with no
-  DRC violation but misses hold at both corners and setup at WC. The best
-  complete run (the second attempt) gives WC setup -95.1 ps, WC hold
-  -161.8 ps, BC setup 651.2 ps and BC hold -127.5 ps. Nearly every failing
-  hold end starts at a configuration input, whose early delay of 20 ps is
-  set against a clock tree of about 490 ps at WC. The unit now registers
-  every input where it enters (design notes, "Registers at the edge"): in
-  the large build's netlist each of the 2,157 configuration bits with a
-  load drives the D pin of one register and nothing else
-  (``make synth-large-tnr`` at 8c3593c). It has not been laid out since.
-* The small TNR layout times a partly empty unit. The small build has no
-  TNR, so in ``make synth-small-tnr`` the unit's enable is a constant 0 and
-  synthesis removes the tile opening and the tap's data path (the tap data,
-  ``job_active`` and the fence input have no load). A layout that stands for
-  the TNR of the chip must take the large build's unit (828,887 cells),
-  which has not been tried.
+* The TNR unit at the large build's sizes, with its edge registers, meets
+  both corners with no DRC violation (``make pnr-large-tnr`` on the netlist
+  of 8c3593c, second attempt: WC setup 18.9 ps, WC hold 37.4, BC setup
+  761.0, BC hold 6.0, 831,132 cells, 23.9 minutes, 12.0 GB). It needs 15 ps
+  of hold kept in hand during repair: the first attempt missed BC hold by
+  2.2 ps on one path into a write FIFO macro. The small TNR rows of the
+  design notes (misses of -95.1 ps WC setup and -161.8 ps WC hold) are of
+  the RTL before the edge registers and of a unit that synthesis had
+  mostly removed; the small build has no TNR, so the unit is laid out at
+  the large build's sizes.
 * Not laid out: unpack (551,595 cells at the small build's sizes, which are
   no smaller than the large build's), input colour (1,125,681 at the small
   build's sizes, floorplan only), the resampler (1,097,357) and the small
