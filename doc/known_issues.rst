@@ -54,8 +54,8 @@ one layer, 10 taps, 2:1 / 4:1 / 2:1 in x         >= 85 % of   0.886 / 0.270 / 2.
                                                  the bound    71.1 % of the same bounds
 tag-stage stall share of those downscales        reported     5 taps: 0.0 / 0.0 / 0.0 %; 10 taps: 2.2 /        ``make regress`` (perf_strip_down, at e7b2b8b)
                                                               0.0 / 10.4 %
-TNR at 1:1, keeping up with the drain            4 px/clk     3.591 in its unit testbench, 2.042 at the top   ``make regress`` (tb_afl_tnr, tnr_perf)
-TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.753 in its unit testbench, 2.833 at the top   ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
+TNR at 1:1, keeping up with the drain            4 px/clk     3.591 in its unit testbench, 2.042 at the top     ``make regress`` (tb_afl_tnr, tnr_perf)
+TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.753 in its unit testbench, 2.833 at the top     ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
 lines of the shipped RTL, each build             >= 90 %      large 97.3 %, small 97.6 %, see below            ``make coverage``
 branches of the shipped RTL, each build          >= 90 %      large 94.8 %, small 95.2 %, see below            ``make coverage``
 cover point bins hit or listed                   every bin    249 of 249 hit (see below)                       ``make coverage``
