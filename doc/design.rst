@@ -2739,6 +2739,12 @@ ended at -95 ps of setup and -162 ps of hold. Both runs used eight cores.
 The other routed units were laid out with the same constraints and were not
 run again.
 
+The second run's routed netlist has no equivalence proof yet. With a limit of
+1,440 s, ``make equiv-large-tnr EQUIV_NETLIST=<its 6_final.v>
+EQUIV_NAME=routed`` found no relation between the registers and ended
+without an answer after 1,169 s, without stages as hints and with no reset
+named.
+
 Verification
 ------------
 

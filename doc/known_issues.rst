@@ -382,6 +382,14 @@ Netlists
   relation between the registers. With the reset named
   (``EQUIV_RESET=rst_n=0``, 2 clocks) it still found none and ended at its
   wall limit of 780 s. A longer run with the reset has not been tried.
+* The routed netlist of the large TNR unit (second layout attempt) gave no
+  answer: ``make equiv-large-tnr EQUIV_NETLIST=<its 6_final.v>
+  EQUIV_NAME=routed`` with a limit of 1,440 s, eight threads and 18 GB
+  ended after 1,169 s at 6.3 GB having found no relation between the
+  registers (105,837 in the RTL, 89,935 in the netlist). Its synthesis run
+  wrote no stages, so the proof ran without hints, and no reset was named.
+  A run on a synthesis with stages (``SYNTH_STAGES=1``) and the reset named
+  has not been tried.
 * The resampler, input colour and TNR units have no equivalence proof, and
   neither does the small build whole (3,748,446 cells), whose synthesis run
   wrote no stages. Their small-build netlists now have stages
