@@ -66,8 +66,9 @@ layout at 1,666 ps, WC and BC, routed, no DRC    every run    the 10 runs made m
                                                               sizes); unpack, input colour, resampler and
                                                               the small build whole not laid out; output
                                                               colour laid out on older RTL (see below)
-routed netlists proved equal to the RTL          every run    8 of the 9 runs that met; output colour          ``make equiv-<build>-<unit>`` with ``EQUIV_NETLIST``
-                                                              (first attempt's netlist) gave no answer
+routed netlists proved equal to the RTL          every run    8 of the 10 runs that met; output colour         ``make equiv-<build>-<unit>`` with ``EQUIV_NETLIST``
+                                                              (first attempt's netlist) and the large TNR
+                                                              gave no answer
 ================================================ ============ ================================================ ==========================================
 
 * Synthesis: the colour arithmetic was rebuilt so that every multiply wider
