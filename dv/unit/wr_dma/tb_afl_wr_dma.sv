@@ -63,6 +63,7 @@ module tb_afl_wr_dma;
   int fence_rate;
   int zero_rate;
   int jump_rate;
+  bit one_beat;
 
   // Memory and model
   longint unsigned cycle;
@@ -83,6 +84,20 @@ module tb_afl_wr_dma;
   int fences_done[WR_CLIENTS];
   fence_t fence_queue[WR_CLIENTS][$];
   bit stop_seen;
+
+  // W after AW
+  longint unsigned aws_offered;
+  longint unsigned w_bursts_done;
+  int w_beat;
+  bit aw_waiting;
+  int w_idle_run;
+  int w_idle_max;
+  int stop_age;
+  int w_beats;
+  int aws_after_stop;
+  int aw_stop_age_max;
+  real one_beat_rate;
+  real stream_rate;
 
   afl_wr_dma u_dut (
       .clk     (clk),
@@ -131,7 +146,59 @@ module tb_afl_wr_dma;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
       b_current = -1;
+      aws_offered = 0;
+      w_bursts_done = 0;
+      w_beat = 0;
+      aw_waiting = 1'b0;
+      w_idle_run = 0;
+      stop_age = -1;
+      w_idle_max = 0;
+      aws_after_stop = 0;
+      aw_stop_age_max = 0;
+      w_beats = 0;
     end else begin
+      automatic bit aw_first = awvalid && !aw_waiting;
+      automatic longint unsigned offered = aws_offered + 64'(aw_first);
+
+      // W after AW, taken from the ports alone
+      stop_age = cfg.stop ? stop_age + 1 : -1;
+      if (aw_first && stop_age >= 0) begin
+        aws_after_stop++;
+        if (stop_age > aw_stop_age_max) begin
+          aw_stop_age_max = stop_age;
+        end
+        if (stop_age > 16) begin
+          fail($sformatf("AW first offered %0d cycles after stop", stop_age));
+        end
+      end
+      if (wvalid && offered <= w_bursts_done) begin
+        fail($sformatf("W beat of burst %0d before its AW", w_bursts_done));
+      end
+      if (!wvalid && w_beat != 0) begin
+        fail($sformatf("wvalid low after beat %0d of burst %0d", w_beat, w_bursts_done));
+      end
+      if (!wvalid && offered > w_bursts_done) begin
+        w_idle_run++;
+        if (w_idle_run > w_idle_max) begin
+          w_idle_max = w_idle_run;
+        end
+        if (w_idle_run > 2) begin
+          fail($sformatf(
+               "wvalid low %0d cycles while the AW of burst %0d waits", w_idle_run, w_bursts_done));
+        end
+      end else begin
+        w_idle_run = 0;
+      end
+      aws_offered = offered;
+      aw_waiting  = awvalid && !awready;
+      if (wvalid && wready) begin
+        w_beats++;
+        w_beat = wlast ? 0 : w_beat + 1;
+        if (wlast) begin
+          w_bursts_done++;
+        end
+      end
+
       if (awvalid && awready) begin
         automatic aw_t a;
         a.id   = awid;
@@ -271,8 +338,8 @@ module tb_afl_wr_dma;
           end else begin
             automatic afl_wr_seg_t s;
             automatic int kind = $urandom_range(0, 99);
-            if (!(repeat_ok && kind < 15)) begin
-              if (kind < 15 + jump_rate) begin
+            if (one_beat || !(repeat_ok && kind < 15)) begin
+              if (one_beat || kind < 15 + jump_rate) begin
                 word_addr += ADDR_W'(32 * $urandom_range(2, 200));
                 // Land a few words short of a 4 KB boundary
                 if ($urandom_range(0, 2) == 0) begin
@@ -296,6 +363,13 @@ module tb_afl_wr_dma;
             endcase
             if ($urandom_range(0, 99) < zero_rate) begin
               s.strb = '0;
+            end
+
+            // Strobes within one beat, so the word is a burst of its own
+            if (one_beat) begin
+              automatic int unsigned half = $urandom_range(0, WORD_BYTES / BeatBytes - 1);
+              s.strb = 32'({$urandom()} | 1) & 32'((64'h1 << BeatBytes) - 1);
+              s.strb = s.strb << (half * BeatBytes);
             end
             s.fence = $urandom_range(0, 99) < fence_rate;
             wr_if[c].seg_valid <= 1'b1;
@@ -346,6 +420,7 @@ module tb_afl_wr_dma;
     fence_rate = $urandom_range(0, 8);
     zero_rate = $urandom_range(0, 10);
     jump_rate = $urandom_range(0, 40);
+    one_beat = 1'b0;
     cfg.cfg.out.weight.out = 3'($urandom());
     cfg.cfg.out.weight.tnr = 3'($urandom());
     cfg.cfg.out.weight.alpha = 3'($urandom());
@@ -360,6 +435,38 @@ module tb_afl_wr_dma;
       @(posedge clk);
     end
     run(20);
+  endtask
+
+  // Traffic for the one-beat and full-rate cases
+  task automatic knobs_stream(input bit single, input int aw_rate, input int w_rate);
+    logic [2:0] weights[3];
+    weights[0] = cfg.cfg.out.weight.out;
+    weights[1] = cfg.cfg.out.weight.tnr;
+    weights[2] = cfg.cfg.out.weight.alpha;
+    knobs_random();
+    cfg.cfg.out.weight.out = weights[0];
+    cfg.cfg.out.weight.tnr = weights[1];
+    cfg.cfg.out.weight.alpha = weights[2];
+    one_beat = single;
+    aw_ready_rate = aw_rate;
+    w_ready_rate = w_rate;
+    seg_rate = 100;
+    gap_rate = 0;
+    zero_rate = 0;
+    jump_rate = 0;
+  endtask
+
+  // W beats a cycle with both channels always ready
+  task automatic measure(input bit single, output real rate);
+    longint unsigned first;
+    knobs_stream(single, 100, 100);
+    fence_rate   = 0;
+    b_delay_max  = 4;
+    b_error_rate = 0;
+    run(200);
+    first = w_beats;
+    run(2000);
+    rate = real'(w_beats - first) / 2000.0;
   endtask
 
   task automatic compare();
@@ -415,6 +522,17 @@ module tb_afl_wr_dma;
     drain();
     compare();
 
+    // One-beat bursts behind a slow AW channel
+    knobs_stream(1'b1, 30, 60);
+    run(4000);
+    drain();
+    compare();
+
+    measure(1'b1, one_beat_rate);
+    measure(1'b0, stream_rate);
+    drain();
+    compare();
+
     // Drop mode
     stop_seen = 1'b1;
     knobs_random();
@@ -426,6 +544,20 @@ module tb_afl_wr_dma;
     drain();
     @(negedge clk);
     cfg.stop = 1'b0;
+    compare();
+
+    // Stop while the AW channel holds one-beat bursts
+    for (int round = 0; round < 12; round++) begin
+      knobs_stream(1'b1, 30, 60);
+      run($urandom_range(50, 400));
+      @(negedge clk);
+      cfg.stop = 1'b1;
+      aw_ready_rate = 5;
+      run(100);
+      drain();
+      @(negedge clk);
+      cfg.stop = 1'b0;
+    end
     compare();
 
     foreach (fences_sent[c]) begin
@@ -441,6 +573,10 @@ module tb_afl_wr_dma;
     end
     $display("wr_dma: %0d bursts, %0d bytes, fences %p, %0d error responses", writes,
              expected.size(), fences_done, b_errors);
+    $display("wr_dma: W beats a cycle %0.3f one-beat, %0.3f streaming", one_beat_rate, stream_rate);
+    $display("wr_dma: longest W wait behind an AW %0d cycles", w_idle_max);
+    $display("wr_dma: %0d AWs first offered under stop, the last %0d cycles after it rose",
+             aws_after_stop, aw_stop_age_max);
     $display("PASS");
     $finish;
   end
