@@ -3,6 +3,7 @@
 bind afl_wr_dma afl_wr_dma_chk u_afl_wr_dma_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .stop(cfg.stop),
     .awvalid(awvalid),
     .awready(awready),
     .awid(awid),

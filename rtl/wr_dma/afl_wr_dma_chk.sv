@@ -4,6 +4,7 @@ module afl_wr_dma_chk
 (
     input logic                              clk,
     input logic                              rst_n,
+    input logic                              stop,
     input logic                              awvalid,
     input logic                              awready,
     input logic [    AWID_W-1:0]             awid,
@@ -40,11 +41,18 @@ module afl_wr_dma_chk
   logic [BurstIndexWidth:0] w_count_q;
   logic [7:0] w_beat_q;
   logic len_mismatch_q;
+  logic aw_wait_q;
+  logic aw_first;
+  logic [BurstIndexWidth:0] aw_shown_q;
+  logic [BurstIndexWidth:0] w_owed;
+  logic [1:0] w_idle_q;
 
   assign aw_take  = awvalid && awready;
   assign w_take   = wvalid && wready;
   assign b_take   = bvalid && bready;
   assign aw_bytes = 13'((awlen + 9'd1) * BeatBytes);
+  assign aw_first = awvalid && !aw_wait_q;
+  assign w_owed   = aw_shown_q + (BurstIndexWidth + 1)'(aw_first) - w_count_q;
 
   always_comb begin
     outstanding_count = '0;
@@ -54,8 +62,8 @@ module afl_wr_dma_chk
   end
 
   // Bookkeeping
-  // W bursts may run ahead of their AWs, so lengths are matched by burst
-  // number whichever side comes second.
+  // A W burst may end before awready takes its AW, so lengths are matched by
+  // burst number whichever side comes second.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding_q <= '0;
@@ -63,8 +71,18 @@ module afl_wr_dma_chk
       w_count_q <= '0;
       w_beat_q <= '0;
       len_mismatch_q <= 1'b0;
+      aw_wait_q <= 1'b0;
+      aw_shown_q <= '0;
+      w_idle_q <= '0;
     end else begin
       len_mismatch_q <= 1'b0;
+      aw_wait_q <= awvalid && !awready;
+      aw_shown_q <= aw_shown_q + (BurstIndexWidth + 1)'(aw_first);
+      if (wvalid || w_owed == '0) begin
+        w_idle_q <= '0;
+      end else if (w_idle_q != '1) begin
+        w_idle_q <= w_idle_q + 1'b1;
+      end
       if (aw_take) begin
         outstanding_q[awid] <= 1'b1;
         aw_len_q[aw_count_q[BurstIndexWidth-1:0]] <= awlen;
@@ -121,6 +139,9 @@ module afl_wr_dma_chk
   a_aw_beat_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awaddr % BeatBytes == 0);
 
+  a_aw_none_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |=> !aw_first);
+
   a_aw_id_free :
   assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> !outstanding_q[awid]);
 
@@ -136,6 +157,17 @@ module afl_wr_dma_chk
   ) && $stable(
       wlast
   ));
+
+  // W after AW: a beat belongs to the oldest burst without its last beat, whose
+  // AW must have shown on awvalid by now
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> w_owed != '0);
+
+  a_w_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !(w_idle_q == 2'd2 && !wvalid && w_owed != '0));
+
+  a_w_burst_unbroken :
+  assert property (@(posedge clk) disable iff (!rst_n) w_beat_q != '0 |-> wvalid);
 
   a_w_strobes :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb != '0);
