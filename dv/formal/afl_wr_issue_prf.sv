@@ -1,4 +1,5 @@
-// Proof wrapper: the AW stage passes on only bursts within 4 KB and 256 bytes
+// Proof wrapper: the AW stage passes on only bursts within 4 KB and 256 bytes,
+// and W order entries follow their AWs
 module afl_wr_issue_prf
   import afl_pkg::*;
   import afl_wr_dma_pkg::*;
@@ -21,7 +22,14 @@ module afl_wr_issue_prf
   logic awvalid;
   logic [ADDR_W-1:0] awaddr;
   logic [7:0] awlen;
+  logic order_valid;
+  afl_wr_order_t order;
   logic started_q = 1'b0;
+  logic stop_q = 1'b0;
+  logic aw_wait_q = 1'b0;
+  logic aw_first;
+  logic write_out;
+  logic [3:0] shown_q = '0;
 
   function automatic logic within_page(input logic [ADDR_W-1:0] addr, input logic [7:0] len);
     logic [12:0] bytes;
@@ -50,9 +58,9 @@ module afl_wr_issue_prf
       .awid            (),
       .awaddr          (awaddr),
       .awlen           (awlen),
-      .order_valid     (),
+      .order_valid     (order_valid),
       .order_ready     (order_ready),
-      .order           (),
+      .order           (order),
       .bvalid          (bvalid),
       .bready          (),
       .bid             (bid),
@@ -77,6 +85,33 @@ module afl_wr_issue_prf
       end
     end
   end
+
+  // AWs shown on the port whose order entries have not left
+  assign aw_first  = awvalid && !aw_wait_q;
+  assign write_out = order_valid && order_ready && !order.discard;
+
+  always_ff @(posedge clk) begin
+    stop_q <= stop;
+    if (!rst_n) begin
+      aw_wait_q <= 1'b0;
+      shown_q   <= '0;
+    end else begin
+      aw_wait_q <= awvalid && !awready;
+      shown_q   <= shown_q + 4'(aw_first) - 4'(write_out);
+    end
+  end
+
+  // A write's order entry only once its AW has shown, at most one per AW, and
+  // no AW shows for the first time once stop has been seen
+  a_w_after_aw :
+  assert property (@(posedge clk) !(started_q && rst_n && order_valid && !order.discard
+      && shown_q == '0 && !aw_first));
+
+  a_shown_bound :
+  assert property (@(posedge clk) !(started_q && rst_n && shown_q > 4'd4));
+
+  a_no_aw_after_stop :
+  assert property (@(posedge clk) !(started_q && rst_n && stop_q && aw_first));
 
   // AW within the page
   always_ff @(posedge clk) begin
