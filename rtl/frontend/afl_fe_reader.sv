@@ -4,7 +4,9 @@
 // 4 KB boundary, and each burst gets a free tag that remembers where its data
 // goes. Responses are routed by tag, so bursts may return in any order.
 // Table data lands in the loader's beat FIFO, whose space is reserved before
-// a burst is requested because responses cannot be held off.
+// a burst is requested because responses cannot be held off. A cancel ends a
+// table command at once, and the bursts already requested still return and
+// are counted. A descriptor fetch always runs to its end.
 module afl_fe_reader
   import afl_pkg::*;
   import afl_fe_pkg::*;
@@ -15,6 +17,7 @@ module afl_fe_reader
     input  logic                                       cmd_valid,
     output logic                                       cmd_ready,
     input  afl_fe_fetch_t                              cmd,
+    input  logic                                       cancel,
     // Read client
            afl_rd_client_if.client                     rd,
     // Descriptor beats into the pending bank
@@ -62,6 +65,8 @@ module afl_fe_reader
   logic [ReserveW-1:0] reserved_q;
   logic room;
   logic issue;
+  logic cancel_active;
+  logic cancel_new;
 
   // Tags
   logic [Tags-1:0] tag_busy_q;
@@ -122,8 +127,13 @@ module afl_fe_reader
   assign burst_beats = 9'(burst_bytes_q >> BeatShift);
   assign room = fetch_q.kind == FETCH_DESC ||
       32'(reserved_q) + 32'(burst_beats) <= TABLE_FIFO_DEPTH;
-  assign issue = cmd_active_q && burst_fresh_q && !req_valid_q && free_found && room;
   assign cmd_ready = !cmd_active_q;
+
+  // Cancel, also of a table command taken in the same cycle
+  assign cancel_active = cancel && cmd_active_q && fetch_q.kind == FETCH_TABLE;
+  assign cancel_new = cancel && cmd.kind == FETCH_TABLE;
+  assign issue = cmd_active_q && burst_fresh_q && !req_valid_q && free_found && room &&
+      !cancel_active;
 
   // Command walk
   always_ff @(posedge clk) begin
@@ -131,7 +141,10 @@ module afl_fe_reader
       cmd_active_q  <= 1'b0;
       burst_fresh_q <= 1'b0;
     end else if (cmd_valid && cmd_ready) begin
-      cmd_active_q  <= 1'b1;
+      cmd_active_q  <= !cancel_new;
+      burst_fresh_q <= 1'b0;
+    end else if (cancel_active) begin
+      cmd_active_q  <= 1'b0;
       burst_fresh_q <= 1'b0;
     end else if (issue) begin
       cmd_active_q  <= fetch_q.bytes != burst_bytes_q;

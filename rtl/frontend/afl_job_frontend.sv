@@ -62,6 +62,7 @@ module afl_job_frontend
   logic [SLOT_W-1:0] reader_err_slot;
   logic reader_err_slot_valid;
   logic clear_err;
+  logic cancel;
   logic desc_wr_valid;
   logic [CHUNK_W-1:0] desc_wr_chunk;
   logic [AXI_DW-1:0] desc_wr_data;
@@ -143,6 +144,10 @@ module afl_job_frontend
       .next_seq  (next_seq)
   );
 
+  // A table load stops on an abort or on the first read error. A descriptor
+  // fetch is not cancelled and always runs to its end.
+  assign cancel = abort || reader_err;
+
   // Descriptor fetch and table reads never overlap.
   assign reader_cmd_valid = fetch_valid || table_cmd_valid;
   assign reader_cmd = fetch_valid ? fetch : table_cmd;
@@ -153,6 +158,7 @@ module afl_job_frontend
       .cmd_valid     (reader_cmd_valid),
       .cmd_ready     (fetch_ready),
       .cmd           (reader_cmd),
+      .cancel        (cancel),
       .rd            (rd),
       .desc_wr_valid (desc_wr_valid),
       .desc_wr_chunk (desc_wr_chunk),
@@ -207,7 +213,7 @@ module afl_job_frontend
       .rst_n      (rst_n),
       .desc       (pending),
       .start      (tables_start),
-      .cancel     (abort || reader_err),
+      .cancel     (cancel),
       .busy       (tables_busy),
       .cmd_valid  (table_cmd_valid),
       .cmd_ready  (fetch_ready),
