@@ -12,6 +12,8 @@ package afl_fe_pkg;
   localparam int unsigned REPORT_COUNT_W = $clog2(REPORT_DEPTH + 1);
   localparam int unsigned PLANE_COUNT = DESC_SLOTS * PLANES;
   localparam int unsigned TABLE_FIFO_DEPTH = 64;
+  localparam int unsigned TABLE_COUNT_W = $clog2(TABLE_FIFO_DEPTH + 1);
+  localparam int unsigned READ_TAGS = 1 << RD_TAG_W;
   localparam int unsigned TABLE_WORDS_PER_BEAT = AXI_DW / TABLE_DATA_W;
   localparam int unsigned CURVE_HEADER_WORDS = 4;
   localparam int unsigned SHORT_CURVE_WORDS = CURVE_HEADER_WORDS + 513;

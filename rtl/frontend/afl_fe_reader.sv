@@ -39,10 +39,10 @@ module afl_fe_reader
     output logic                                       err_slot_valid
 );
 
-  localparam int unsigned Tags = 1 << RD_TAG_W;
+  localparam int unsigned Tags = READ_TAGS;
   localparam int unsigned BeatShift = $clog2(AXI_BYTES);
   localparam int unsigned BeatCountW = $clog2(MAX_BURST_BYTES / AXI_BYTES);
-  localparam int unsigned ReserveW = $clog2(TABLE_FIFO_DEPTH + 1);
+  localparam int unsigned ReserveW = TABLE_COUNT_W;
   localparam logic [FETCH_BYTES_W-1:0] MaxBurst = FETCH_BYTES_W'(MAX_BURST_BYTES);
   localparam logic [FETCH_BYTES_W-1:0] PageBytes = FETCH_BYTES_W'(4096);
 

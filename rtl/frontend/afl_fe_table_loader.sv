@@ -67,7 +67,7 @@ module afl_fe_table_loader
   // Space is reserved before each table read, so the FIFO always has room.
   /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_in_ready;
-  logic [$clog2(TABLE_FIFO_DEPTH+1)-1:0] fifo_count;
+  logic [TABLE_COUNT_W-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic fifo_out_valid;
   logic fifo_out_ready;

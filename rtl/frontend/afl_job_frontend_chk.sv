@@ -21,6 +21,15 @@ module afl_job_frontend_chk
     input logic      [        ADDR_W-1:0]                            rd_req_addr,
     input logic      [               7:0]                            rd_req_len,
     input logic      [      RD_TAG_W-1:0]                            rd_req_tag,
+    input logic                                                      cancel,
+    input logic                                                      fetch_valid,
+    input logic                                                      fetch_ready,
+    input logic                                                      tables_start,
+    input logic                                                      tables_busy,
+    input logic                                                      reader_table,
+    input logic      [     READ_TAGS-1:0]                            reader_tags_busy,
+    input logic      [ TABLE_COUNT_W-1:0]                            reader_reserved,
+    input logic      [ TABLE_COUNT_W-1:0]                            table_fifo_count,
     input logic                                                      table_push,
     input logic                                                      table_fifo_ready,
     input logic                                                      report_valid,
@@ -76,6 +85,46 @@ module afl_job_frontend_chk
       rd_req_valid |-> rd_req_addr[4:0] == '0 &&
       13'(rd_req_addr[11:0]) + 13'((32'(rd_req_len) + 1) * AXI_BYTES) <= 13'h1000 &&
       (32'(rd_req_len) + 1) * AXI_BYTES <= MAX_BURST_BYTES);
+
+  // Cancelled table loads
+  // A request first presented in the cycle of the cancel was issued before it
+  // and still goes out, so the check starts one cycle later.
+  logic cancelled_q;
+  logic req_held_q;
+  logic new_req;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cancelled_q <= 1'b0;
+      req_held_q  <= 1'b0;
+    end else begin
+      cancelled_q <= !tables_start && (cancelled_q || cancel);
+      req_held_q  <= rd_req_valid && !rd_req_ready;
+    end
+  end
+
+  assign new_req = rd_req_valid && !req_held_q;
+
+  a_cancel_no_table_req :
+  assert property (@(posedge clk) disable iff (!rst_n) cancelled_q && new_req |-> !reader_table);
+
+  // Nothing outstanding when a load ends or the next read starts
+  a_tables_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      tables_busy
+  ) |-> reader_tags_busy == '0 && reader_reserved == '0 && table_fifo_count == '0);
+
+  a_fetch_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid && fetch_ready |-> reader_tags_busy == '0 && reader_reserved == '0);
+
+  a_tables_start_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tables_start |-> reader_tags_busy == '0 && reader_reserved == '0 &&
+      table_fifo_count == '0);
+
+  c_cancel_table_load :
+  cover property (@(posedge clk) disable iff (!rst_n) cancel && tables_busy);
 
   // Table beats always find room
   a_table_room :
