@@ -28,9 +28,19 @@ module tb_afl_job_frontend;
   localparam longint unsigned CurveA = 64'h0_0004_0000;
   localparam longint unsigned CurveB = 64'h0_0005_0F00;
   localparam longint unsigned CurveBad = 64'h0_00E1_0000;
+  localparam longint unsigned CurveC = 64'h0_0006_0000;
+  localparam longint unsigned CurveD = 64'h0_0007_0000;
   localparam longint unsigned ErrBase = 64'h0_00E0_0000;
   localparam longint unsigned ErrEnd = 64'h0_00F0_0000;
   localparam int unsigned ReportDepth = 8;
+  localparam int unsigned CurveWords = 517;
+  localparam longint unsigned CurveReadBytes = (CurveWords * 8 + 31) / 32 * 32;
+  // A cancelled load may issue no table read later than 16 cycles after the
+  // error response or the abort write, counted at the AXI ports. The read DMA
+  // adds two cycles to a request and two to a response.
+  localparam int CancelBound = 16;
+  localparam int ArPath = 2;
+  localparam int RPath = 2;
 
   typedef struct {
     int unsigned seq;
@@ -113,6 +123,23 @@ module tb_afl_job_frontend;
   int run_left;
   int drained_left;
   bit inject_rd_err;
+
+  // Read latency, and a responder without random stalls
+  int latency_min;
+  int latency_max;
+  bit steady;
+
+  // Table reads of a cancelled load
+  bit watching;
+  bit req_held;
+  longint unsigned watch_eotf;
+  longint unsigned watch_oetf;
+  int cancel_at;
+  int first_watched_at;
+  int late_reads;
+  int worst_lag;
+  int lag_limit;
+  int doorbell_at;
 
   initial begin
     clk = 1'b0;
@@ -255,15 +282,15 @@ module tb_afl_job_frontend;
         r.sent = 0;
         r.tag = rd.req_tag;
         r.err = r.addr >= ErrBase && r.addr < ErrEnd;
-        r.ready_at = cycle + $urandom_range(4, 40);
+        r.ready_at = cycle + $urandom_range(latency_min, latency_max);
         foreach (reads[i]) if (reads[i].tag == r.tag) fail("read tag reused while outstanding");
         reads.push_back(r);
       end
-      rd.req_ready  <= $urandom_range(0, 3) != 0;
+      rd.req_ready  <= steady || $urandom_range(0, 3) != 0;
       rd.resp_valid <= 1'b0;
-      if (reads.size() != 0 && $urandom_range(0, 4) != 0) begin
+      if (reads.size() != 0 && (steady || $urandom_range(0, 4) != 0)) begin
         int pick;
-        pick = $urandom_range(0, reads.size() - 1);
+        pick = steady ? 0 : $urandom_range(0, reads.size() - 1);
         if (reads[pick].ready_at <= cycle) begin
           logic [AXI_DW-1:0] data;
           longint unsigned beat_addr;
@@ -373,6 +400,40 @@ module tb_afl_job_frontend;
         end
       end
       started++;
+    end
+  end
+
+  function automatic bit watched(input longint unsigned addr);
+    return (addr >= watch_eotf && addr < watch_eotf + CurveReadBytes) ||
+        (addr >= watch_oetf && addr < watch_oetf + CurveReadBytes);
+  endfunction
+
+  // A request counts from the first cycle it is presented
+  always @(posedge clk) begin
+    bit fresh;
+    bit abort_write;
+    fresh = rd.req_valid && !req_held;
+    req_held <= rst_n && rd.req_valid && !rd.req_ready;
+    abort_write = psel && penable && pready && pwrite && paddr == 12'(REG_CTRL) && pwdata[0];
+    if (rst_n && watching) begin
+      if (doorbell_at < 0 && psel && penable && pready && pwrite && paddr == 12'(REG_DOORBELL)) begin
+        doorbell_at = cycle;
+      end
+      if (cancel_at < 0 && (abort_write || (rd.resp_valid && rd.resp_err))) cancel_at = cycle;
+      if (fresh && watched(rd.req_addr)) begin
+        if (first_watched_at < 0) first_watched_at = cycle;
+        if (cancel_at >= 0 && cycle - cancel_at > worst_lag) worst_lag = cycle - cancel_at;
+        if (cancel_at >= 0 && cycle - cancel_at > lag_limit) begin
+          late_reads++;
+          if (late_reads == 1) begin
+            fail($sformatf(
+                 "table read at %0h issued %0d cycles after the cancel",
+                 rd.req_addr,
+                 cycle - cancel_at
+                 ));
+          end
+        end
+      end
     end
   end
 
@@ -492,6 +553,156 @@ module tb_afl_job_frontend;
       fail("config error with nonzero cycles");
   endtask
 
+  // Tables of a job B, checked word by word against memory
+  task automatic check_tables(input longint unsigned eotf, input longint unsigned oetf);
+    for (int w = 0; w < CurveWords; w++) begin
+      int unsigned key_eotf;
+      int unsigned key_oetf;
+      key_eotf = {TABLE_EOTF, 3'd0, w < 4, 11'(w < 4 ? w : w - 4)};
+      key_oetf = {TABLE_OETF, 3'd0, w < 4, 11'(w < 4 ? w : w - 4)};
+      if (!tables.exists(key_eotf) || tables[key_eotf] !== mem_word(eotf + 8 * w)) begin
+        fail($sformatf("EOTF word %0d wrong", w));
+        break;
+      end
+      if (!tables.exists(key_oetf) || tables[key_oetf] !== mem_word(oetf + 8 * w)) begin
+        fail($sformatf("OETF word %0d wrong", w));
+        break;
+      end
+    end
+  endtask
+
+  // Job A's table load is cut short, by error responses to every read of one
+  // curve (bad 0 and 1 name the slot of a bad EOTF, 2 a bad OETF) or by an
+  // abort once its first table read is out. Job B follows with its own tables.
+  task automatic cancelled_load(input bit by_abort, input int unsigned bad, input int delay,
+                                inout int unsigned seq);
+    int unsigned slot;
+    int unsigned tag;
+    int earlier;
+    longint unsigned eotf;
+    longint unsigned oetf;
+
+    slot = bad == 1 ? 1 : 0;
+    tag  = {8'hA5, 7'(by_abort), 1'(bad), 16'(seq)};
+    eotf = !by_abort && bad != 2 ? CurveBad : CurveC;
+    oetf = !by_abort && bad == 2 ? CurveBad : CurveD;
+    reports.delete();
+
+    // Job A, two slots and the output curve
+    base_image(tag);
+    slot_blit(1, 64'h41_0000);
+    put_slot(slot, `AFL_F(D_SLOT_EOTFEN), 1);
+    put_wide(DESC_SLOT_BASE + slot * DESC_SLOT_SIZE + D_SLOT_EOTFCURVEADDR, eotf);
+    put(`AFL_F(D_OUT_OETFEN), 1);
+    put_wide(D_OUT_OETFCURVEADDR, oetf);
+    store_image(DescA);
+    store_curve(CurveC, CurveWords, 5);
+    store_curve(CurveD, CurveWords, 6);
+
+    // Job B
+    base_image(tag + 1);
+    put_slot(0, `AFL_F(D_SLOT_EOTFEN), 1);
+    put_wide(DESC_SLOT_BASE + D_SLOT_EOTFCURVEADDR, CurveA);
+    put(`AFL_F(D_OUT_OETFEN), 1);
+    put_wide(D_OUT_OETFCURVEADDR, CurveB);
+    store_image(DescB);
+    store_curve(CurveA, CurveWords, 7 + int'(bad));
+    store_curve(CurveB, CurveWords, 11);
+    active_addr = DescB;
+
+    latency_min = 20;
+    latency_max = 200;
+    watch_eotf = eotf;
+    watch_oetf = oetf;
+    cancel_at = -1;
+    first_watched_at = -1;
+    late_reads = 0;
+    worst_lag = -1;
+    lag_limit = CancelBound - ArPath - (by_abort ? 0 : RPath);
+    watching = 1'b1;
+    earlier = reports.size();
+
+    if (by_abort) begin
+      doorbell(DescA, 1'b0);
+      wait (first_watched_at >= 0);
+      repeat (delay) @(posedge clk);
+      apb_write(12'(REG_CTRL), 32'h1, 1'b0);
+      doorbell(DescB, 1'b0);
+      wait_reports(earlier + 1);
+      check_report(earlier, seq + 1, END_DONE, 0, 0, 0);
+      if (reports.size() > 0 && reports[earlier].tag != tag + 1) fail("aborted job A was reported");
+    end else begin
+      doorbell(DescA, 1'b0);
+      doorbell(DescB, 1'b0);
+      wait_reports(earlier + 2);
+      check_report(earlier, seq, END_BUS_ERR, ERR_TABLE_BUS, bad != 2, slot);
+      check_report(earlier + 1, seq + 1, END_DONE, 0, 0, 0);
+    end
+    watching = 1'b0;
+    seq += 2;
+
+    if (cancel_at < 0) fail("no error response or abort seen");
+    if (reads.size() != 0) fail($sformatf("%0d reads still outstanding", reads.size()));
+    check_tables(CurveA, CurveB);
+    if (worst_lag < 0) begin
+      $display("tb_afl_job_frontend: cancel by %s, no table read after it",
+               by_abort ? "abort" : "error");
+    end else begin
+      $display("tb_afl_job_frontend: cancel by %s, last table read %0d cycles after",
+               by_abort ? "abort" : "error", worst_lag);
+    end
+    latency_min = 4;
+    latency_max = 40;
+  endtask
+
+  // Job A aborted at a chosen cycle after its doorbell, with the responder
+  // steady so that every run has the same timing
+  task automatic abort_at(input int offset, output int first_read, inout int unsigned seq);
+    base_image(32'hA600_0000 + offset);
+    put_slot(0, `AFL_F(D_SLOT_EOTFEN), 1);
+    put_wide(DESC_SLOT_BASE + D_SLOT_EOTFCURVEADDR, CurveC);
+    put(`AFL_F(D_OUT_OETFEN), 1);
+    put_wide(D_OUT_OETFCURVEADDR, CurveD);
+    store_image(DescA);
+    reports.delete();
+
+    steady = 1'b1;
+    latency_min = 20;
+    latency_max = 20;
+    watch_eotf = CurveC;
+    watch_oetf = CurveD;
+    cancel_at = -1;
+    doorbell_at = -1;
+    first_watched_at = -1;
+    late_reads = 0;
+    worst_lag = -1;
+    lag_limit = CancelBound - ArPath;
+    watching = 1'b1;
+
+    doorbell(DescA, 1'b0);
+    if (offset < 0) begin
+      wait (first_watched_at >= 0);
+    end else begin
+      while (cycle < doorbell_at + offset - 2) @(posedge clk);
+    end
+    apb_write(12'(REG_CTRL), 32'h1, 1'b0);
+    while (reads.size() != 0 || cfg_bus.job_active) @(posedge clk);
+    repeat (20) @(posedge clk);
+    watching = 1'b0;
+    steady = 1'b0;
+    latency_min = 4;
+    latency_max = 40;
+    seq++;
+
+    first_read = first_watched_at - doorbell_at;
+    if (offset >= 0 && cancel_at - doorbell_at != offset) begin
+      fail($sformatf(
+           "abort landed %0d cycles after the doorbell, not %0d", cancel_at - doorbell_at, offset));
+    end
+    if (first_watched_at >= 0 && reports.size() != 0)
+      fail("job aborted in its table load reported");
+  endtask
+
   // -------------------------------------------------------------------------
   // Tests
   // -------------------------------------------------------------------------
@@ -510,6 +721,11 @@ module tb_afl_job_frontend;
     pprot = '0;
     hold_job = 1'b0;
     inject_rd_err = 1'b0;
+    latency_min = 4;
+    latency_max = 40;
+    watching = 1'b0;
+    steady = 1'b0;
+    late_reads = 0;
     warn_pulse = '0;
     errors = 0;
     cycle = 0;
@@ -577,20 +793,7 @@ module tb_afl_job_frontend;
       fail($sformatf("tag %h cycles %0d", reports[0].tag, reports[0].cycles));
     end
     if (started != 1) fail("job did not start");
-    for (int w = 0; w < 517; w++) begin
-      int unsigned key_eotf;
-      int unsigned key_oetf;
-      key_eotf = {TABLE_EOTF, 3'd0, w < 4, 11'(w < 4 ? w : w - 4)};
-      key_oetf = {TABLE_OETF, 3'd0, w < 4, 11'(w < 4 ? w : w - 4)};
-      if (!tables.exists(key_eotf) || tables[key_eotf] !== mem_word(CurveA + 8 * w)) begin
-        fail($sformatf("EOTF word %0d wrong", w));
-        break;
-      end
-      if (!tables.exists(key_oetf) || tables[key_oetf] !== mem_word(CurveB + 8 * w)) begin
-        fail($sformatf("OETF word %0d wrong", w));
-        break;
-      end
-    end
+    check_tables(CurveA, CurveB);
     if (table_writes != 2 * 517) fail($sformatf("%0d table writes", table_writes));
     expect_reg(12'(REG_LAST_STATUS), {16'(seq), 8'h00, 1'b0, 3'd0, 1'b0, 1'b1, 2'd0}, '1);
     expect_reg(12'(REG_LAST_TAG), 32'hA000_0001, '1);
@@ -882,6 +1085,20 @@ module tb_afl_job_frontend;
     apb_write(12'(REG_WARN), 32'h0000_0800, 1'b0);
     expect_reg(12'(REG_WARN), 32'h0, '1);
     apb_write(12'(REG_IRQ_RAW), 32'h10, 1'b0);
+
+    // Table loads cut short by read errors and by aborts
+    for (int unsigned bad = 0; bad < 3; bad++) cancelled_load(1'b0, bad, 0, seq);
+    for (int delay = 0; delay < 12; delay += 4) cancelled_load(1'b1, 0, delay, seq);
+
+    // Aborts swept across the reader taking the first table command, which
+    // comes three cycles before the first table read
+    begin
+      int first_read;
+      int unused;
+      abort_at(-1, first_read, seq);
+      for (int offset = first_read - 6; offset <= first_read; offset++)
+      abort_at(offset, unused, seq);
+    end
 
     // Reset empties the report queue
     base_image(32'hF000_0000);
