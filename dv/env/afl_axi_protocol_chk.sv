@@ -192,4 +192,81 @@ module afl_axi_protocol_chk #(
     end
   end
 
+  // Write channel order of the block
+  // AXI4 lets W data lead its AW, but the interface specification does not
+  // let the block do so, and once an AW is out its data follows with gaps of
+  // at most two cycles. The stand-in engine of the environment self-test
+  // sends W first on purpose, so these rules are off there.
+`ifdef AFL_ENV_SELFTEST
+  localparam bit BLOCK_WRITE_ORDER = 1'b0;
+`else
+  localparam bit BLOCK_WRITE_ORDER = 1'b1;
+`endif
+  localparam int unsigned MAX_W_GAP = 2;
+
+  longint unsigned cycle = 0;
+  longint unsigned aws_shown = 0;
+  longint unsigned w_bursts_started = 0;
+  longint unsigned w_bursts_sent = 0;
+  longint unsigned aw_shown_cycle [longint unsigned];
+  bit aw_waiting = 1'b0;
+  bit w_waiting = 1'b0;
+  bit w_in_burst = 1'b0;
+  int unsigned w_gap = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aws_shown = 0;
+      w_bursts_started = 0;
+      w_bursts_sent = 0;
+      aw_shown_cycle.delete();
+      aw_waiting = 1'b0;
+      w_waiting = 1'b0;
+      w_in_burst = 1'b0;
+      w_gap = 0;
+    end else if (BLOCK_WRITE_ORDER) begin
+      // An AW first shown in this cycle owes nothing before the next one
+      bit data_owed;
+      data_owed = aws_shown > w_bursts_sent;
+
+      // AWs and W bursts numbered from 1 in the order they first appear
+      if (awvalid && !aw_waiting) begin
+        aws_shown++;
+        if (aws_shown > w_bursts_sent) aw_shown_cycle[aws_shown] = cycle;
+      end
+      if (wvalid && !w_waiting && !w_in_burst) begin
+        w_bursts_started++;
+        a_w_after_aw: assert (w_bursts_started <= aws_shown)
+          else $error("%s", $sformatf({"first W beat of write burst %0d offered in cycle %0d, before its AW; ",
+                                        "AXI4 allows this, but the interface specification (Ports) does not ",
+                                        "let the block send W data ahead of its AW"},
+                                       w_bursts_started, cycle));
+      end
+
+      // W gaps while an issued AW still has data to send
+      if (data_owed && !wvalid) begin
+        w_gap++;
+        a_w_gap: assert (w_gap != MAX_W_GAP + 1)
+          else $error("%s", $sformatf({"wvalid low for %0d cycles in a row up to cycle %0d while write burst %0d ",
+                                        "(AW shown in cycle %0d) still has data to send; the interface ",
+                                        "specification (Ports) allows at most %0d"},
+                                       w_gap, cycle, w_bursts_sent + 1, aw_shown_cycle[w_bursts_sent + 1],
+                                       MAX_W_GAP));
+      end else begin
+        w_gap = 0;
+      end
+
+      if (wvalid && wready) begin
+        w_in_burst = !wlast;
+        if (wlast) begin
+          w_bursts_sent++;
+          if (aw_shown_cycle.exists(w_bursts_sent)) aw_shown_cycle.delete(w_bursts_sent);
+        end
+      end
+      aw_waiting = awvalid && !awready;
+      w_waiting = wvalid && !wready;
+    end
+    cycle++;
+  end
+
 endmodule
