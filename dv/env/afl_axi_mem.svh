@@ -50,6 +50,8 @@ class afl_axi_mem;
 
   // Write timing
   int unsigned awready_stall_pct = 10;
+  int unsigned awready_long_stall_pct = 0;
+  int unsigned awready_long_stall_max = 40;
   int unsigned wready_stall_pct = 10;
   int unsigned b_delay_min = 0;
   int unsigned b_delay_max = 20;
@@ -104,6 +106,7 @@ class afl_axi_mem;
   local afl_axi_b_entry b_current;
   local longint unsigned b_seq = 0;
   local bit awready_now = 1'b0;
+  local int unsigned awready_held = 0;
   local bit wready_now = 1'b0;
   local bit bvalid_now = 1'b0;
   local bit wr_in_reset = 1'b1;
@@ -474,6 +477,7 @@ class afl_axi_mem;
     b_pending.delete();
     b_current = null;
     awready_now = 1'b0;
+    awready_held = 0;
     wready_now = 1'b0;
     bvalid_now = 1'b0;
     wr_in_reset = 1'b1;
@@ -620,6 +624,15 @@ class afl_axi_mem;
       end
 
       awready_now = $urandom_range(99, 0) >= awready_stall_pct;
+
+      // Long awready stalls
+      // The knob is tested before drawing, so runs without it keep their random sequence.
+      if (awready_held == 0 && awready_long_stall_pct != 0 && $urandom_range(99, 0) < awready_long_stall_pct)
+        awready_held = $urandom_range(awready_long_stall_max, 2);
+      if (awready_held != 0) begin
+        awready_now = 1'b0;
+        awready_held--;
+      end
       wready_now = $urandom_range(99, 0) >= wready_stall_pct;
       wvif.awready <= awready_now;
       wvif.wready <= wready_now;
