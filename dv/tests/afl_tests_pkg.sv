@@ -41,6 +41,7 @@ package afl_tests_pkg;
   `include "afl_strip_fp16_tests.svh"
   `include "afl_moment_tests.svh"
   `include "afl_unit_cover_tests.svh"
+  `include "afl_bus_order_tests.svh"
   `include "afl_job_coverage.svh"
 `endif
 
@@ -104,6 +105,9 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_color_curve_change_test)
     `AFL_ADD_TEST(afl_color_table_abort_test)
     `AFL_ADD_TEST(afl_color_table_error_test)
+    `AFL_ADD_TEST(afl_table_error_stop_test)
+    `AFL_ADD_TEST(afl_table_abort_stop_test)
+    `AFL_ADD_TEST(afl_write_order_stall_test)
     `AFL_ADD_TEST(afl_color_curves_4layer_test)
     `AFL_ADD_TEST(afl_color_stage_ladder_test)
     `AFL_ADD_TEST(afl_color_eotf_points_test)
