@@ -214,6 +214,7 @@ endclass
 class afl_perf_4layer_test extends afl_vpp_test;
   localparam int unsigned WIDTH = 512;
   localparam int unsigned LAYERS = 4;
+  localparam real TARGET = 3.5;
   int unsigned height = 256;
 
   function new();
@@ -226,6 +227,7 @@ class afl_perf_4layer_test extends afl_vpp_test;
     afl_job job = new_job("perf_4layer");
     bit seen;
     longint unsigned cycles;
+    real rate;
     bit [2:0] line_shape = 3'd3;
     void'($value$plusargs("line_shape=%d", line_shape));
     env.mem.rd_latency = 200;
@@ -249,9 +251,12 @@ class afl_perf_4layer_test extends afl_vpp_test;
     env.perf.stop("perf_4layer");
     if (!seen) afl_log::error(name, "no completion interrupt");
     cycles = env.perf.cycles("perf_4layer");
-    env.perf.report("pixel_layers_per_clock",
-                    cycles == 0 ? 0.0 : real'(LAYERS * WIDTH * height) / real'(cycles));
+    rate = cycles == 0 ? 0.0 : real'(LAYERS * WIDTH * height) / real'(cycles);
+    env.perf.report("pixel_layers_per_clock", rate);
     env.perf.report_cycles("perf_4layer");
+    if (rate < TARGET)
+      afl_log::error(name, $sformatf("%0.3f pixel-layers per clock, below the target of %0.1f",
+                                     rate, TARGET));
     env.apb.write_check(REG_IRQ_MASK, 32'h0);
     finish_job(job);
   endtask
