@@ -88,9 +88,12 @@ irq          out 1      level, high while IRQ_STATUS is not zero
 
 Bursts never cross a 4 KB boundary. W data of a burst is only sent once its
 AW has been issued or in the same cycle, and the AW is only issued when the
-whole burst's data is inside the block, so the write channel never waits on
-the block. Every outstanding transaction has an ID that no other outstanding
-transaction on the same channel uses.
+whole burst's data is inside the block. An AW is issued in the first cycle in
+which ``awvalid`` shows it. While an issued AW still has data to send,
+``wvalid`` is never low for more than two cycles in a row, so the first W beat
+of a burst follows its AW by at most two cycles when the W channel was idle.
+Every outstanding transaction has an ID that no other outstanding transaction
+on the same channel uses.
 
 AXI IDs
 ~~~~~~~
@@ -251,12 +254,15 @@ discarded jobs are not reported one by one, and ``IRQ_RAW.ABORTED`` is set if
 anything was ended or discarded. Error and abort take the same path: the tile
 scheduler issues the remaining passes of the tile it has started and then no
 more, passes already issued (up to eight, which can reach two tiles ahead)
-run to the end, writes not yet issued on AXI are dropped, and the job
-completes when every started tile has drained and no read or write is
-outstanding. An aborted job can therefore still read for a few thousand
-cycles, and it writes nothing that was not already issued. Read data that returned with an error is used as if it were
-valid. After an error or abort the output inside the target is undefined;
-memory outside it is untouched.
+run to the end, and writes not yet issued on AXI are dropped. An AW queued
+behind one that ``awready`` is holding (at most one) is still issued. No AW
+is first offered, and no table read issued, later than 16 cycles after the
+abort's APB write or the error response. The job completes when every
+started tile has drained and no read or write is outstanding. An aborted job
+can still read for a few thousand cycles while its issued passes finish, but
+it writes only the bursts of AWs issued under these rules. Read data that
+returned with an error is used as if it were valid. After an error or abort
+the output inside the target is undefined; memory outside it is untouched.
 
 The next job runs normally after any of these ends.
 
@@ -483,14 +489,15 @@ Table loading
 
 A curve is fetched when its stage is enabled in an enabled slot (EOTF in
 either mode, tone curve), or in any enabled slot (PQ and inverse PQ, whatever
-their transfer selection), or for the
-output (OETF). A read error on a table read, or an abort, during the load of
-a job's tables stops the load at once: no further table read is issued, the
-reads already issued are waited for and their data is dropped, and no table
-word is written after the cycle of the error response or of the abort. The
-job then ends in bus error with code TABLE_BUS, with ``ERR_SLOT`` naming the
-slot of a per-slot curve (``ERR_SLOT_VALID`` set) and ``ERR_SLOT_VALID``
-clear for a job curve, or is discarded with the other queued jobs on abort. Tables are left partly written, which is harmless
+their transfer selection), or for the output (OETF). A read error on a table
+read, or an abort, during the load of a job's tables stops the load within the
+bound of "Running, completion and status": no table read is issued after that
+bound, the reads already issued are waited for and their data is dropped, and
+no table word is written after the cycle of the error response or of the
+abort. The job then ends in bus error with code TABLE_BUS, with ``ERR_SLOT``
+naming the slot of a per-slot curve (``ERR_SLOT_VALID`` set) and
+``ERR_SLOT_VALID`` clear for a job curve, or is discarded with the other
+queued jobs on abort. Tables are left partly written, which is harmless
 because every job loads every table that it enables before it reads a pixel,
 and a job never uses a curve loaded for another job.
 
@@ -630,15 +637,21 @@ length taps (columns)                    coefficients
 Every tap is clamped on its own to the source box, columns to
 [floor(SrcLeft), ceil(SrcRight) - 1] and rows to
 [floor(SrcTop), ceil(SrcBottom) - 1], so near an edge several taps read the
-edge pixel. When ``SrcMaskPixelFillMode`` is 1, a pixel whose position lies
-outside [SrcLeft, SrcRight) in X or [SrcTop, SrcBottom) in Y takes the slot's
-override color instead, and its taps are not used. The taps are then filtered
-as "Filters" describes.
+edge pixel. The taps are then filtered as "Filters" describes.
 
 For example, at 2:1 (StepX = 0x20000) with SrcLeft = 0, destination offset 3
 gives p = 0x68000, so i = 6 and the phase is 16. A 5-tap filter takes
 columns 4 to 8 with the phase-16 coefficients, and a 1-tap filter takes
 column 7.
+
+When ``SrcMaskPixelFillMode`` is 1, a pixel outside the source rectangle
+takes the slot's override color instead, and its taps are not used. The
+rectangle's fields are its edges while p has its pixel centers at integers,
+so the pixel is inside when p + 1/2 (p + 0x8000) lies in [SrcLeft, SrcRight)
+and the position along source Y plus 1/2 lies in [SrcTop, SrcBottom). For
+example, at 2x up (StepX = 0x8000) from a source rectangle with edges 0 and
+16, destination offset 0 has p = -1/4, so p + 1/2 = 1/4 is inside and the
+pixel is not filled, while offset 32 has p + 1/2 = 16.25 and is filled.
 
 Filters
 ~~~~~~~
@@ -761,8 +774,9 @@ pixel:
 * A tap column or row outside the source box [floor(SrcLeft),
   ceil(SrcRight) - 1] x [floor(SrcTop), ceil(SrcBottom) - 1] is replaced by
   the nearest one inside it.
-* With ``SrcMaskPixelFillMode`` 1 a pixel whose point (sx, sy) lies outside
-  [SrcLeft, SrcRight) x [SrcTop, SrcBottom) takes the slot's override color.
+* With ``SrcMaskPixelFillMode`` 1 a pixel takes the slot's override color
+  unless sx + 1/2 lies in [SrcLeft, SrcRight) and sy + 1/2 in
+  [SrcTop, SrcBottom).
 * A perspective pixel with W <= 0 is invalid and takes the override color
   whatever ``SrcMaskPixelFillMode`` says.
 
