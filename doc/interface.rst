@@ -104,9 +104,9 @@ AXI IDs
 ``{0, entry[4:0], burst[2:0]}`` cache line fill ``entry`` of the miss tracker, burst number 0 to 7 within the line
 ``{1, 0000, tag[3:0]}``         descriptor and table reads
 ``{1, 0001, tag[3:0]}``         sparse mesh points
-``{1, 0010, tag[3:0]}``         TNR previous frame
+``{1, 0010, tag[3:0]}``         TNR previous frame, plane 0
 ``{1, 0011, tag[3:0]}``         TNR previous alpha
-``{1, 0100, tag[3:0]}``         TNR apron
+``{1, 0100, tag[3:0]}``         TNR apron with tags 0 to 7, chroma planes of the previous frame with tags 8 to 15
 =============================== ==================================================================================
 
 A cache line row is split into two bursts where it crosses a 4 KB boundary,
@@ -123,11 +123,11 @@ The integrator must reset the interconnect side of both AXI ports together
 with the block, because the block does not remember a transaction across
 reset: a write burst cut by reset is never completed and a read response
 that arrives after reset would be taken for a new request's. Software that
-must reset the block alone first aborts and waits for QUEUE_STATUS.ACTIVE to
-fall. During reset no port accepts a transfer (``pready``, ``arvalid``,
-``awvalid``, ``wvalid``, ``rready`` and ``bready`` are low). An APB access
-that starts in the first cycle after ``rst_n`` rises completes normally and
-sees the reset values.
+must reset the block alone first aborts and waits until QUEUE_STATUS.ACTIVE
+and ABORTING both read 0. During reset no port accepts a transfer
+(``pready``, ``arvalid``, ``awvalid``, ``wvalid``, ``rready`` and ``bready``
+are low). An APB access that starts in the first cycle after ``rst_n`` rises
+completes normally and sees the reset values.
 
 Registers
 ---------
@@ -143,7 +143,10 @@ W1C bits clear where a 1 is written.
 Interrupts: ``IRQ_RAW`` collects events; ``IRQ_STATUS`` reads
 ``IRQ_RAW & ~IRQ_MASK``, and writing ones to either clears those
 ``IRQ_RAW`` bits. ``irq`` is high while ``IRQ_STATUS`` is not zero. The mask
-resets to all ones, so nothing interrupts until software unmasks it.
+resets to all ones, so nothing interrupts until software unmasks it. An event
+that sets an ``IRQ_RAW`` bit in the cycle in which a W1C write clears it
+leaves the bit set. Software clears ``IRQ_RAW`` before it drains the report
+queue, so that a report arriving in between raises the interrupt again.
 
 Warnings: each of the six stages has three sticky bits, set when an FP16 value
 at that stage is positive infinity, negative infinity or NaN. ``IRQ_RAW.WARN``
@@ -167,11 +170,14 @@ Fetch, checks and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 While a job runs, the front end fetches the next queued descriptor into a
-pending copy and checks it. When the running job has completed, the pending
-copy becomes the active configuration in one cycle, and the active
-configuration does not change until that job completes. The new job's tables
-(see "Tables") are fetched after the previous job has completed and before
-the new job reads any pixel. Only the tables a job enables are fetched.
+pending copy and checks it. Once the running job has completed, the pending
+job's tables (see "Tables") are loaded. Only the tables a job enables are
+fetched. A job starts when its tables have been loaded: it then leaves the
+queue, QUEUE_STATUS.ACTIVE is set and LAST_CYCLES starts counting. In that
+cycle the pending copy becomes the active configuration, which does not
+change until the job completes. A job that fails its checks or its table
+load never starts (LAST_CYCLES 0) and holds its queue place until it is
+reported.
 
 The configuration checks are listed with their codes below. All are
 evaluated; the job reports the lowest code among the job-level checks, or, if
@@ -189,6 +195,7 @@ Checks in detail:
 * Rectangles must be in order (left < right, top < bottom): the target, the
   sub-frame when ``SubFrameEn``, every enabled slot's source and destination
   rectangles, and every clear rectangle selected by an enabled slot's mask.
+  CLEAR_RECT is a job-level check.
 * The target and every destination rectangle lie inside the output image; the
   sub-frame lies inside the target; a source rectangle lies inside its slot
   image (right and bottom at most width and height).
@@ -215,14 +222,16 @@ Checks in detail:
 * Color chain (code COLOR_CHAIN): a slot's L'M'S' to ICtCp, tone map,
   ICtCp to L'M'S' and inverse PQ stages require its PQ stage; OCSC1 requires
   the OETF; the FP16 RGBA output requires ``OutgSrcSel`` OCSC0. LUT modes 2
-  and 3 and transfer selections 3 give RESERVED_ENUM.
+  and 3 and transfer selections 3 give RESERVED_ENUM. Reserved LUT modes and
+  transfer selections are checked only for enabled stages.
 * Plane addresses and pitches are multiples of 32 bytes.
 * A mesh slot's ``MeshAddr`` is a multiple of 32 bytes and its
   ``SparseWarpMapSfcPad`` a multiple of 4 (ALIGNMENT); its regions add up to
   the destination rectangle and the pad holds a row of points (MESH_CONFIG),
   as "Sparse mesh" states.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
-  mode are not available.
+  mode are not available. An enabled slot 4 to 7 fails at slot level with
+  FEATURE, naming the slot.
 
 Running, completion and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -242,10 +251,11 @@ oldest unread report (``REPORT_STATUS.VALID`` set), ``QUEUE_STATUS.REPORTS``
 counts the waiting ones, and writing 1 to ``REPORT_POP`` drops the oldest. A
 pop and a report in the same cycle both take effect, so a pop makes room even
 when eight are waiting. Otherwise a report that arrives while eight are
-waiting is dropped, and ``REPORT_STATUS.LOST`` stays set until the next pop. Software that retires jobs in doorbell order
-reads the queue. ``LAST_CYCLES`` counts from the
-cycle the job becomes active to the cycle it completes; it is 0 for a job
-that never became active.
+waiting is dropped, and ``REPORT_STATUS.LOST`` stays set until the next pop.
+Software that retires jobs in doorbell order reads the queue.
+``LAST_CYCLES`` counts from the cycle the job starts to the cycle it
+completes. ``ERR_SLOT_VALID`` is clear for READ_BUS and WRITE_BUS. An aborted
+job reports ``ERR_CODE`` 0 (NONE) without a slot.
 
 An error response (SLVERR or DECERR) on a pixel, mesh or TNR read, or on a
 write, ends the job in bus error with code READ_BUS or WRITE_BUS. A write to
@@ -462,9 +472,10 @@ fraction r = s mod 2^B. In direct mode (``EotfVssLutMode`` or
 ``OetfVssLutMode`` 1) the index is instead (m + h) >> 8 for a code address
 and (U + 2^16 h) >> 24 for a light address, where h is 128 when
 ``EotfDirectRound`` or ``OetfDirectRound`` is set and 0 otherwise, and r = 0.
-Let L be the last valid index: valid entries minus one, capped at N, with a
-count of 0 meaning N. The entries used are e0 = entry[min(i, L)] and
-e1 = entry[min(i + 1, L)].
+The end rule comes first, so in direct mode too an address at the end
+(m >= 2^W, or an infinite m or U >= 2^32) takes index N. Let L be the last
+valid index: valid entries minus one, capped at N, with a count of 0 meaning
+N. The entries used are e0 = entry[min(i, L)] and e1 = entry[min(i + 1, L)].
 
 With interpolation off (the curve's ``Interp`` bit clear) r is taken as 0.
 Floors below are of signed values.
@@ -696,17 +707,17 @@ pass and row 32 + f for the vertical pass, coefficient k from the first N.
 Every coefficient of the descriptor and the tables is the signed value of
 bits 9:0 of its 16-bit field.
 
-**Polyphase mode (0).** The horizontal pass runs first. For each tap row
-r_j of the vertical filter it gives h_j = T(cx, row r_j at the column taps),
-with cx the horizontal coefficients of the phase. The vertical pass then gives
+**Polyphase mode (0).** The horizontal pass runs first. For each tap row r_j
+of the vertical filter it gives h_j = T(cx, row r_j at the column taps), with
+cx the horizontal coefficients of the phase. The vertical pass then gives
 T(cy, h_0 .. h_{N-1}). An axis with a 1-tap filter does no arithmetic: its
 pass passes the one tap unchanged, so a 1-tap by 1-tap slot outputs the source
-pixel exactly. The h_j are 20-bit words of the same kind as the source
-(a saturated code, or FP16 rounded once), so the horizontal pass rounds once
-and the vertical pass rounds once. The output clamp under "Bypass and clamp"
-applies to the vertical pass's result only. For example, a fixed-point h_j of
-170000 enters the vertical sum as 170000, and only the final result is
-clamped to 163837 when ``PxlgOutputClampMode`` is 0.
+pixel, subject only to the final clamp. The h_j are 20-bit words of the same
+kind as the source (a saturated code, or FP16 rounded once), so the horizontal
+pass rounds once and the vertical pass rounds once. The output clamp under
+"Bypass and clamp" applies to the vertical pass's result only. For example, a
+fixed-point h_j of 170000 enters the vertical sum as 170000, and only the
+final result is clamped to 163837 when ``PxlgOutputClampMode`` is 0.
 
 **LDC mode (1).** Warp passes filter each pixel with 4x4 taps, the block
 that "Warp footprints" places around the source position, with the phases
@@ -747,11 +758,12 @@ takes part as its aligned value A). Alpha and components without the bit get
 g.
 
 **Bypass and clamp.** With ``PxlgFilterBypassEn`` every mode outputs one tap
-unchanged: the 1-tap choice of each axis in modes 0 and 1 (tap 1 of the block
-below phase 16, else tap 2) and the center tap in mode 2. For fixed-point
-sources the output of every mode is finally clamped by
-``PxlgOutputClampMode``: 0 to [-98303, 163837], which is [-1.5, 2.5), and 1
-to [0, 65535]. FP16 outputs keep their whole range.
+with no arithmetic: the 1-tap choice of each axis in modes 0 and 1 (tap 1 of
+the block below phase 16, else tap 2) and the center tap in mode 2. For
+fixed-point sources the output of every mode, the bypass and 1-tap by 1-tap
+slots included, is finally clamped by ``PxlgOutputClampMode``: 0 to
+[-98303, 163837], which is [-1.5, 2.5), and 1 to [0, 65535]. FP16 outputs
+keep their whole range.
 
 .. include:: rsmp_coef_tables.rst.inc
 
@@ -1010,15 +1022,16 @@ exactly and gives floor((a + 32768) / 65536), saturated to the W-bit signed
 range. An offset of 65536 therefore adds 1.0 on the code's or the P value's
 own scale (65536 codes, or 2^16 / 2^24 of a P value).
 
-A floating-point matrix (FP32 inputs) computes
-C[i][0] x0 + C[i][1] x1 + C[i][2] x2 + C[i][3] exactly, each coefficient
-meaning C / 65536, and rounds once with round to nearest even: to FP32 for
-RGB to LMS and to FP16 for LMS to RGB and OCSC0. A result of magnitude 65520
-or more becomes an infinity in either format, as an FP16 overflow would, and
-an exact zero is +0. If an input is NaN, an infinite input meets a zero
-coefficient, or two products are opposite infinities, the output is NaN
-(0x7E00 in FP16, 0x7FC00000 in FP32); otherwise an infinite product gives
-that infinity.
+A floating-point matrix (FP32 inputs) computes C[i][0] x0 + C[i][1] x1 +
+C[i][2] x2 + C[i][3] exactly, each coefficient meaning C / 65536, and rounds
+once with round to nearest even: to FP32 for RGB to LMS and to FP16 for LMS to
+RGB and OCSC0. A result of magnitude 65520 or more becomes an infinity in
+either format, as an FP16 overflow would. For FP32 the test is on the result
+rounded to FP32, so an exact sum just below 65520 that rounds to 65520 also
+gives an infinity. An exact zero is +0. If an input is NaN, an infinite input
+meets a zero coefficient, or two products are opposite infinities, the output
+is NaN (0x7E00 in FP16, 0x7FC00000 in FP32); otherwise an infinite product
+gives that infinity.
 
 Tone map
 ~~~~~~~~
@@ -1569,9 +1582,10 @@ has its B response, or has been dropped by an abort or error.
 Reads, writes and their order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-TNR reads the previous frame, the previous alpha and the apron through their
-own read IDs (see "AXI IDs"). It reads only 32-byte words that hold image
-samples, in every plane of the previous frame and in the previous alpha
+TNR reads plane 0 of the previous frame, the previous alpha and the apron
+through their own read IDs, and the chroma planes of a YUV previous frame
+under the apron's IDs (see "AXI IDs"). It reads only 32-byte words that hold
+image samples, in every plane of the previous frame and in the previous alpha
 (rows 0 to H - 1 of plane 0, rows 0 to H / 2 - 1 of a 4:2:0 chroma plane,
 and words holding the samples of columns 0 to W - 1), and words of the apron
 scratch surface. The TNR frame and apron writes go through the write
