@@ -43,7 +43,8 @@ geometry, positions within 1/64 pixel            99.9 %       100.000 % perspect
 scale rate, 1:1 down to 2:1, any tap count       4 px/clk     5 taps at 2:1: 1.275; 10 taps: 2.689 at 1:1,     ``make test`` (perf_scale), ``make regress`` (perf_tap10)
                                                               0.886 at 2:1
 scale rate at 4:1                                >= 2 px/clk  5 taps: 0.301; 10 taps: 0.269                    ``make test`` (perf_scale), ``make regress`` (perf_tap10)
-four ARGB8 layers, 5 taps, 1:1 / 1.5x up         >= 3.5       3.048 / 3.774 pixel-layers per clock             ``make regress`` (perf_strip_4layer)
+four ARGB8 layers, 5 taps, 1:1 / 1.5x up         >= 3.5       3.048 / 3.774 pixel-layers per clock with the    ``make regress`` (perf_strip_4layer)
+                                                              windows at column 2 (see below)
 the same with 10 taps                            >= 3.5       1.695 / 3.508                                    ``make regress`` (perf_strip_4layer)
 the same transposed, 5 / 10 taps at 1:1          >= 3.5       1.992 / 1.422                                    ``make regress`` (perf_strip_transpose)
 the same transposed, 5 / 10 taps at 1.5x up      >= 3.5       2.870 / 2.556                                    ``make regress`` (perf_strip_transpose)
@@ -194,16 +195,25 @@ routed netlists proved equal to the RTL          every run    8 of the 10 runs t
   tracker nearly full, and 256-byte lines against unaligned windows fetch
   about a quarter more lines than the source holds.
 * The strip rate rows run 512x256 frames under 200-cycle reads with 25 % of
-  the R beats withheld, 256Bx1 lines and table coefficients in which no tap
-  is 0. A job still running at twice its target time is aborted, and its
-  figure (marked "aborted" above) is the rate at which it had written its
-  output by then. The read-bus bound of a downscale is 32 bytes a clock
-  times 0.75 over the source bytes per output pixel (16, 64 and 8 for
-  ARGB8 at 2:1, 4:1 and 2:1 in x). ``dv/tests/strip_stall.py`` prints the
-  tag-stage stall shares as ``RESULT`` lines only when the run itself
-  passes, so the shares above were read from the ``STALL`` lines of the
-  failing runs' logs. On the footprint path the tag stage waits only for
-  latency FIFO room, never for a free way.
+  the R beats withheld, 256Bx1 lines and table coefficients in which no tap is
+  0. In ``perf_strip_4layer`` each layer's source is four pixels wider than
+  its window, which starts at column 2 of a 4 KB aligned plane, so at 1:1 a
+  tile's columns and the two-column apron of a 5-tap filter span two 256-byte
+  lines in every row. The 5-tap rate at 1:1 depends on that placement.
+  Full-frame layers whose window starts at column 0 reach a third line in
+  every row, and four of them no longer fit the cache's 256 lines. Runs by
+  hand of the four-layer throughput test changed to 5 taps, made on the
+  footprint path before the strip path, gave 1.89 pixel-layers per clock there
+  with 256Bx1 lines and 3.06 with 64Bx4 lines. No row measures that placement
+  on the strip path. A job still running at twice its target time is aborted,
+  and its figure (marked "aborted" above) is the rate at which it had written
+  its output by then. The read-bus bound of a downscale is 32 bytes a clock
+  times 0.75 over the source bytes per output pixel (16, 64 and 8 for ARGB8 at
+  2:1, 4:1 and 2:1 in x). ``dv/tests/strip_stall.py`` prints the tag-stage
+  stall shares as ``RESULT`` lines only when the run itself passes, so the
+  shares above were read from the ``STALL`` lines of the failing runs' logs.
+  On the footprint path the tag stage waits only for latency FIFO room, never
+  for a free way.
 * TNR at the top level is bound by the read bus: ``tnr_perf`` gives 2.013
   pixels per clock (2.037 at ae49664, with the same TNR RTL) and reads 11.246 bytes a pixel (source 4, previous frame
   4.4, previous alpha 2.1, apron 0.9), and at 24 bytes a clock (a quarter of
@@ -229,10 +239,6 @@ routed netlists proved equal to the RTL          every run    8 of the 10 runs t
   the mesh. At spacing 1 the mesh and source reads fill the read bus; at 4
   and 16 the testbench memory's 64 reads in flight set the rate with 64Bx4
   lines. "Performance" in the interface specification states both columns.
-* At 1:1 with 5 taps, four ARGB8 layers reach 1.89 pixel-layers per clock
-  with 256Bx1 lines and 3.06 with 64Bx4 lines (runs by hand before the cache
-  changes): the tile's two-pixel apron touches a third 256-byte line in every
-  row, and four layers' lines overflow the cache's 256.
 
 Layout
 ------
