@@ -594,9 +594,8 @@ Weaknesses found by reasoning or review
   with one word more than the tile's own chroma, except in the last tile of
   a row, because the upsampler reaches one chroma column into the next tile.
   For NV12 that is 0.25 bytes a pixel of re-read words.
-* The previous frame's chroma shares the apron's read client and its 16
-  tags, eight each, so the 19 chroma rows of an NV12 tile take about three
-  latencies.
+* The previous frame's chroma has eight read tags, so the 19 chroma rows
+  of an NV12 tile take about three latencies.
 * An FP16 TNR frame fills one word of the TNR client every clock, so the
   unit's rate with FP16 frames depends on the write channel taking one
   segment a clock (not measured).
@@ -612,10 +611,6 @@ Weaknesses found by reasoning or review
 * The error rows put the previous-frame error on a chroma plane and the TNR
   frame write error on a chroma plane; luma-plane errors of YUV frames are
   not run.
-* The colour specification leaves three questions open, and the model follows
-  one reading of each: whether the FP32 overflow rule applies to the exact or
-  the rounded sum, direct mode with an input of 1.0 or more, and whether lanes
-  filled with the override colour count for the colour-stage warnings.
 * The input colour unit testbench loads tone curves and starts one job per
   round of its tone-map phase, but never loads an EOTF curve, so the EOTF
   half of the curve store and its prefetch are exercised only by the
