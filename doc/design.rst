@@ -1811,9 +1811,16 @@ builds bursts of up to 256 bytes that never cross 4 KB, and closes a burst on
 a gap, on a fence or after 16 idle cycles. ``afl_wr_issue`` arbitrates the
 clients weighted round robin, allocates one of 16 AWIDs and issues AW only for
 a burst whose data is buffered; ``afl_wr_wsend`` sends the W beats in AW
-order. ``afl_wr_fence`` reports a fence once every write up to it has its B
-response or was dropped. While ``stop`` is high, strobes are cleared at the
-input and unissued bursts are discarded.
+order. Each burst's W order entry is held back until its AW has shown on
+``awvalid``: a counter of AWs offered but not yet handed to the sender
+releases the entries, so the first beat follows its AW by one cycle, or two
+when its last word has only just arrived. ``afl_wr_fence`` reports a fence
+once every write up to it has its B response or was dropped. While ``stop``
+is high, strobes are cleared at the input and unissued bursts are
+discarded. The second entry of the two-entry AW stage has never been
+offered, so on ``stop`` it is dropped too: its order entry goes to the
+sender as a discard, and its AWID and fence count are released through the
+B stage in a cycle without a B response.
 
 RAMs
 ----

@@ -264,13 +264,14 @@ discarded jobs are not reported one by one, and ``IRQ_RAW.ABORTED`` is set if
 anything was ended or discarded. Error and abort take the same path: the tile
 scheduler issues the remaining passes of the tile it has started and then no
 more, passes already issued (up to eight, which can reach two tiles ahead)
-run to the end, and writes not yet issued on AXI are dropped. An AW queued
-behind one that ``awready`` is holding (at most one) is still issued. No AW
-is first offered, and no table read issued, later than 16 cycles after the
+run to the end, and writes not yet issued on AXI are dropped. An AW waiting
+behind one that ``awready`` is holding has not been issued, so it is dropped
+as well, while the held AW stays on the port and its data follows. No AW is
+first offered, and no table read issued, later than 16 cycles after the
 abort's APB write or the error response. The job completes when every
 started tile has drained and no read or write is outstanding. An aborted job
-can still read for a few thousand cycles while its issued passes finish, but
-it writes only the bursts of AWs issued under these rules. Read data that
+can still read for a few thousand cycles while its issued passes finish, and
+it writes only bursts whose AW was issued. Read data that
 returned with an error is used as if it were valid. After an error or abort
 the output inside the target is undefined; memory outside it is untouched.
 
