@@ -268,7 +268,9 @@ run to the end, and writes not yet issued on AXI are dropped. An AW waiting
 behind one that ``awready`` is holding has not been issued, so it is dropped
 as well, while the held AW stays on the port and its data follows. No AW is
 first offered, and no table read issued, later than 16 cycles after the
-abort's APB write or the error response. The job completes when every
+abort's APB write or the error response, except that table reads already
+queued behind an AR that ``arready`` holds (at most four) follow it when
+``arready`` rises. The job completes when every
 started tile has drained and no read or write is outstanding. An aborted job
 can still read for a few thousand cycles while its issued passes finish, and
 it writes only bursts whose AW was issued. Read data that
