@@ -88,9 +88,12 @@ irq          out 1      level, high while IRQ_STATUS is not zero
 
 Bursts never cross a 4 KB boundary. W data of a burst is only sent once its
 AW has been issued or in the same cycle, and the AW is only issued when the
-whole burst's data is inside the block, so the write channel never waits on
-the block. Every outstanding transaction has an ID that no other outstanding
-transaction on the same channel uses.
+whole burst's data is inside the block. An AW is issued in the first cycle in
+which ``awvalid`` shows it. While an issued AW still has data to send,
+``wvalid`` is never low for more than two cycles in a row, so the first W beat
+of a burst follows its AW by at most two cycles when the W channel was idle.
+Every outstanding transaction has an ID that no other outstanding transaction
+on the same channel uses.
 
 AXI IDs
 ~~~~~~~
@@ -101,9 +104,9 @@ AXI IDs
 ``{0, entry[4:0], burst[2:0]}`` cache line fill ``entry`` of the miss tracker, burst number 0 to 7 within the line
 ``{1, 0000, tag[3:0]}``         descriptor and table reads
 ``{1, 0001, tag[3:0]}``         sparse mesh points
-``{1, 0010, tag[3:0]}``         TNR previous frame
+``{1, 0010, tag[3:0]}``         TNR previous frame, plane 0
 ``{1, 0011, tag[3:0]}``         TNR previous alpha
-``{1, 0100, tag[3:0]}``         TNR apron
+``{1, 0100, tag[3:0]}``         TNR apron with tags 0 to 7, chroma planes of the previous frame with tags 8 to 15
 =============================== ==================================================================================
 
 A cache line row is split into two bursts where it crosses a 4 KB boundary,
@@ -120,11 +123,11 @@ The integrator must reset the interconnect side of both AXI ports together
 with the block, because the block does not remember a transaction across
 reset: a write burst cut by reset is never completed and a read response
 that arrives after reset would be taken for a new request's. Software that
-must reset the block alone first aborts and waits for QUEUE_STATUS.ACTIVE to
-fall. During reset no port accepts a transfer (``pready``, ``arvalid``,
-``awvalid``, ``wvalid``, ``rready`` and ``bready`` are low). An APB access
-that starts in the first cycle after ``rst_n`` rises completes normally and
-sees the reset values.
+must reset the block alone first aborts and waits until QUEUE_STATUS.ACTIVE
+and ABORTING both read 0. During reset no port accepts a transfer
+(``pready``, ``arvalid``, ``awvalid``, ``wvalid``, ``rready`` and ``bready``
+are low). An APB access that starts in the first cycle after ``rst_n`` rises
+completes normally and sees the reset values.
 
 Registers
 ---------
@@ -140,7 +143,10 @@ W1C bits clear where a 1 is written.
 Interrupts: ``IRQ_RAW`` collects events; ``IRQ_STATUS`` reads
 ``IRQ_RAW & ~IRQ_MASK``, and writing ones to either clears those
 ``IRQ_RAW`` bits. ``irq`` is high while ``IRQ_STATUS`` is not zero. The mask
-resets to all ones, so nothing interrupts until software unmasks it.
+resets to all ones, so nothing interrupts until software unmasks it. An event
+that sets an ``IRQ_RAW`` bit in the cycle in which a W1C write clears it
+leaves the bit set. Software clears ``IRQ_RAW`` before it drains the report
+queue, so that a report arriving in between raises the interrupt again.
 
 Warnings: each of the six stages has three sticky bits, set when an FP16 value
 at that stage is positive infinity, negative infinity or NaN. ``IRQ_RAW.WARN``
@@ -164,11 +170,14 @@ Fetch, checks and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 While a job runs, the front end fetches the next queued descriptor into a
-pending copy and checks it. When the running job has completed, the pending
-copy becomes the active configuration in one cycle, and the active
-configuration does not change until that job completes. The new job's tables
-(see "Tables") are fetched after the previous job has completed and before
-the new job reads any pixel. Only the tables a job enables are fetched.
+pending copy and checks it. Once the running job has completed, the pending
+job's tables (see "Tables") are loaded. Only the tables a job enables are
+fetched. A job starts when its tables have been loaded: it then leaves the
+queue, QUEUE_STATUS.ACTIVE is set and LAST_CYCLES starts counting. In that
+cycle the pending copy becomes the active configuration, which does not
+change until the job completes. A job that fails its checks or its table
+load never starts (LAST_CYCLES 0) and holds its queue place until it is
+reported.
 
 The configuration checks are listed with their codes below. All are
 evaluated; the job reports the lowest code among the job-level checks, or, if
@@ -186,6 +195,7 @@ Checks in detail:
 * Rectangles must be in order (left < right, top < bottom): the target, the
   sub-frame when ``SubFrameEn``, every enabled slot's source and destination
   rectangles, and every clear rectangle selected by an enabled slot's mask.
+  CLEAR_RECT is a job-level check.
 * The target and every destination rectangle lie inside the output image; the
   sub-frame lies inside the target; a source rectangle lies inside its slot
   image (right and bottom at most width and height).
@@ -212,14 +222,16 @@ Checks in detail:
 * Color chain (code COLOR_CHAIN): a slot's L'M'S' to ICtCp, tone map,
   ICtCp to L'M'S' and inverse PQ stages require its PQ stage; OCSC1 requires
   the OETF; the FP16 RGBA output requires ``OutgSrcSel`` OCSC0. LUT modes 2
-  and 3 and transfer selections 3 give RESERVED_ENUM.
+  and 3 and transfer selections 3 give RESERVED_ENUM. Reserved LUT modes and
+  transfer selections are checked only for enabled stages.
 * Plane addresses and pitches are multiples of 32 bytes.
 * A mesh slot's ``MeshAddr`` is a multiple of 32 bytes and its
   ``SparseWarpMapSfcPad`` a multiple of 4 (ALIGNMENT); its regions add up to
   the destination rectangle and the pad holds a row of points (MESH_CONFIG),
   as "Sparse mesh" states.
 * In the small build, slots 4 to 7 must be disabled, and TNR and the mesh
-  mode are not available.
+  mode are not available. An enabled slot 4 to 7 fails at slot level with
+  FEATURE, naming the slot.
 
 Running, completion and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -239,10 +251,11 @@ oldest unread report (``REPORT_STATUS.VALID`` set), ``QUEUE_STATUS.REPORTS``
 counts the waiting ones, and writing 1 to ``REPORT_POP`` drops the oldest. A
 pop and a report in the same cycle both take effect, so a pop makes room even
 when eight are waiting. Otherwise a report that arrives while eight are
-waiting is dropped, and ``REPORT_STATUS.LOST`` stays set until the next pop. Software that retires jobs in doorbell order
-reads the queue. ``LAST_CYCLES`` counts from the
-cycle the job becomes active to the cycle it completes; it is 0 for a job
-that never became active.
+waiting is dropped, and ``REPORT_STATUS.LOST`` stays set until the next pop.
+Software that retires jobs in doorbell order reads the queue.
+``LAST_CYCLES`` counts from the cycle the job starts to the cycle it
+completes. ``ERR_SLOT_VALID`` is clear for READ_BUS and WRITE_BUS. An aborted
+job reports ``ERR_CODE`` 0 (NONE) without a slot.
 
 An error response (SLVERR or DECERR) on a pixel, mesh or TNR read, or on a
 write, ends the job in bus error with code READ_BUS or WRITE_BUS. A write to
@@ -251,12 +264,18 @@ discarded jobs are not reported one by one, and ``IRQ_RAW.ABORTED`` is set if
 anything was ended or discarded. Error and abort take the same path: the tile
 scheduler issues the remaining passes of the tile it has started and then no
 more, passes already issued (up to eight, which can reach two tiles ahead)
-run to the end, writes not yet issued on AXI are dropped, and the job
-completes when every started tile has drained and no read or write is
-outstanding. An aborted job can therefore still read for a few thousand
-cycles, and it writes nothing that was not already issued. Read data that returned with an error is used as if it were
-valid. After an error or abort the output inside the target is undefined;
-memory outside it is untouched.
+run to the end, and writes not yet issued on AXI are dropped. An AW waiting
+behind one that ``awready`` is holding has not been issued, so it is dropped
+as well, while the held AW stays on the port and its data follows. No AW is
+first offered, and no table read issued, later than 16 cycles after the
+abort's APB write or the error response, except that table reads already
+queued behind an AR that ``arready`` holds (at most four) follow it when
+``arready`` rises. The job completes when every
+started tile has drained and no read or write is outstanding. An aborted job
+can still read for a few thousand cycles while its issued passes finish, and
+it writes only bursts whose AW was issued. Read data that
+returned with an error is used as if it were valid. After an error or abort
+the output inside the target is undefined; memory outside it is untouched.
 
 The next job runs normally after any of these ends.
 
@@ -456,9 +475,10 @@ fraction r = s mod 2^B. In direct mode (``EotfVssLutMode`` or
 ``OetfVssLutMode`` 1) the index is instead (m + h) >> 8 for a code address
 and (U + 2^16 h) >> 24 for a light address, where h is 128 when
 ``EotfDirectRound`` or ``OetfDirectRound`` is set and 0 otherwise, and r = 0.
-Let L be the last valid index: valid entries minus one, capped at N, with a
-count of 0 meaning N. The entries used are e0 = entry[min(i, L)] and
-e1 = entry[min(i + 1, L)].
+The end rule comes first, so in direct mode too an address at the end
+(m >= 2^W, or an infinite m or U >= 2^32) takes index N. Let L be the last
+valid index: valid entries minus one, capped at N, with a count of 0 meaning
+N. The entries used are e0 = entry[min(i, L)] and e1 = entry[min(i + 1, L)].
 
 With interpolation off (the curve's ``Interp`` bit clear) r is taken as 0.
 Floors below are of signed values.
@@ -483,14 +503,15 @@ Table loading
 
 A curve is fetched when its stage is enabled in an enabled slot (EOTF in
 either mode, tone curve), or in any enabled slot (PQ and inverse PQ, whatever
-their transfer selection), or for the
-output (OETF). A read error on a table read, or an abort, during the load of
-a job's tables stops the load at once: no further table read is issued, the
-reads already issued are waited for and their data is dropped, and no table
-word is written after the cycle of the error response or of the abort. The
-job then ends in bus error with code TABLE_BUS, with ``ERR_SLOT`` naming the
-slot of a per-slot curve (``ERR_SLOT_VALID`` set) and ``ERR_SLOT_VALID``
-clear for a job curve, or is discarded with the other queued jobs on abort. Tables are left partly written, which is harmless
+their transfer selection), or for the output (OETF). A read error on a table
+read, or an abort, during the load of a job's tables stops the load within the
+bound of "Running, completion and status": no table read is issued after that
+bound, the reads already issued are waited for and their data is dropped, and
+no table word is written after the cycle of the error response or of the
+abort. The job then ends in bus error with code TABLE_BUS, with ``ERR_SLOT``
+naming the slot of a per-slot curve (``ERR_SLOT_VALID`` set) and
+``ERR_SLOT_VALID`` clear for a job curve, or is discarded with the other
+queued jobs on abort. Tables are left partly written, which is harmless
 because every job loads every table that it enables before it reads a pixel,
 and a job never uses a curve loaded for another job.
 
@@ -630,15 +651,21 @@ length taps (columns)                    coefficients
 Every tap is clamped on its own to the source box, columns to
 [floor(SrcLeft), ceil(SrcRight) - 1] and rows to
 [floor(SrcTop), ceil(SrcBottom) - 1], so near an edge several taps read the
-edge pixel. When ``SrcMaskPixelFillMode`` is 1, a pixel whose position lies
-outside [SrcLeft, SrcRight) in X or [SrcTop, SrcBottom) in Y takes the slot's
-override color instead, and its taps are not used. The taps are then filtered
-as "Filters" describes.
+edge pixel. The taps are then filtered as "Filters" describes.
 
 For example, at 2:1 (StepX = 0x20000) with SrcLeft = 0, destination offset 3
 gives p = 0x68000, so i = 6 and the phase is 16. A 5-tap filter takes
 columns 4 to 8 with the phase-16 coefficients, and a 1-tap filter takes
 column 7.
+
+When ``SrcMaskPixelFillMode`` is 1, a pixel outside the source rectangle
+takes the slot's override color instead, and its taps are not used. The
+rectangle's fields are its edges while p has its pixel centers at integers,
+so the pixel is inside when p + 1/2 (p + 0x8000) lies in [SrcLeft, SrcRight)
+and the position along source Y plus 1/2 lies in [SrcTop, SrcBottom). For
+example, at 2x up (StepX = 0x8000) from a source rectangle with edges 0 and
+16, destination offset 0 has p = -1/4, so p + 1/2 = 1/4 is inside and the
+pixel is not filled, while offset 32 has p + 1/2 = 16.25 and is filled.
 
 Filters
 ~~~~~~~
@@ -683,17 +710,17 @@ pass and row 32 + f for the vertical pass, coefficient k from the first N.
 Every coefficient of the descriptor and the tables is the signed value of
 bits 9:0 of its 16-bit field.
 
-**Polyphase mode (0).** The horizontal pass runs first. For each tap row
-r_j of the vertical filter it gives h_j = T(cx, row r_j at the column taps),
-with cx the horizontal coefficients of the phase. The vertical pass then gives
+**Polyphase mode (0).** The horizontal pass runs first. For each tap row r_j
+of the vertical filter it gives h_j = T(cx, row r_j at the column taps), with
+cx the horizontal coefficients of the phase. The vertical pass then gives
 T(cy, h_0 .. h_{N-1}). An axis with a 1-tap filter does no arithmetic: its
 pass passes the one tap unchanged, so a 1-tap by 1-tap slot outputs the source
-pixel exactly. The h_j are 20-bit words of the same kind as the source
-(a saturated code, or FP16 rounded once), so the horizontal pass rounds once
-and the vertical pass rounds once. The output clamp under "Bypass and clamp"
-applies to the vertical pass's result only. For example, a fixed-point h_j of
-170000 enters the vertical sum as 170000, and only the final result is
-clamped to 163837 when ``PxlgOutputClampMode`` is 0.
+pixel, subject only to the final clamp. The h_j are 20-bit words of the same
+kind as the source (a saturated code, or FP16 rounded once), so the horizontal
+pass rounds once and the vertical pass rounds once. The output clamp under
+"Bypass and clamp" applies to the vertical pass's result only. For example, a
+fixed-point h_j of 170000 enters the vertical sum as 170000, and only the
+final result is clamped to 163837 when ``PxlgOutputClampMode`` is 0.
 
 **LDC mode (1).** Warp passes filter each pixel with 4x4 taps, the block
 that "Warp footprints" places around the source position, with the phases
@@ -734,11 +761,12 @@ takes part as its aligned value A). Alpha and components without the bit get
 g.
 
 **Bypass and clamp.** With ``PxlgFilterBypassEn`` every mode outputs one tap
-unchanged: the 1-tap choice of each axis in modes 0 and 1 (tap 1 of the block
-below phase 16, else tap 2) and the center tap in mode 2. For fixed-point
-sources the output of every mode is finally clamped by
-``PxlgOutputClampMode``: 0 to [-98303, 163837], which is [-1.5, 2.5), and 1
-to [0, 65535]. FP16 outputs keep their whole range.
+with no arithmetic: the 1-tap choice of each axis in modes 0 and 1 (tap 1 of
+the block below phase 16, else tap 2) and the center tap in mode 2. For
+fixed-point sources the output of every mode, the bypass and 1-tap by 1-tap
+slots included, is finally clamped by ``PxlgOutputClampMode``: 0 to
+[-98303, 163837], which is [-1.5, 2.5), and 1 to [0, 65535]. FP16 outputs
+keep their whole range.
 
 .. include:: rsmp_coef_tables.rst.inc
 
@@ -761,8 +789,9 @@ pixel:
 * A tap column or row outside the source box [floor(SrcLeft),
   ceil(SrcRight) - 1] x [floor(SrcTop), ceil(SrcBottom) - 1] is replaced by
   the nearest one inside it.
-* With ``SrcMaskPixelFillMode`` 1 a pixel whose point (sx, sy) lies outside
-  [SrcLeft, SrcRight) x [SrcTop, SrcBottom) takes the slot's override color.
+* With ``SrcMaskPixelFillMode`` 1 a pixel takes the slot's override color
+  unless sx + 1/2 lies in [SrcLeft, SrcRight) and sy + 1/2 in
+  [SrcTop, SrcBottom).
 * A perspective pixel with W <= 0 is invalid and takes the override color
   whatever ``SrcMaskPixelFillMode`` says.
 
@@ -996,15 +1025,16 @@ exactly and gives floor((a + 32768) / 65536), saturated to the W-bit signed
 range. An offset of 65536 therefore adds 1.0 on the code's or the P value's
 own scale (65536 codes, or 2^16 / 2^24 of a P value).
 
-A floating-point matrix (FP32 inputs) computes
-C[i][0] x0 + C[i][1] x1 + C[i][2] x2 + C[i][3] exactly, each coefficient
-meaning C / 65536, and rounds once with round to nearest even: to FP32 for
-RGB to LMS and to FP16 for LMS to RGB and OCSC0. A result of magnitude 65520
-or more becomes an infinity in either format, as an FP16 overflow would, and
-an exact zero is +0. If an input is NaN, an infinite input meets a zero
-coefficient, or two products are opposite infinities, the output is NaN
-(0x7E00 in FP16, 0x7FC00000 in FP32); otherwise an infinite product gives
-that infinity.
+A floating-point matrix (FP32 inputs) computes C[i][0] x0 + C[i][1] x1 +
+C[i][2] x2 + C[i][3] exactly, each coefficient meaning C / 65536, and rounds
+once with round to nearest even: to FP32 for RGB to LMS and to FP16 for LMS to
+RGB and OCSC0. A result of magnitude 65520 or more becomes an infinity in
+either format, as an FP16 overflow would. For FP32 the test is on the result
+rounded to FP32, so an exact sum just below 65520 that rounds to 65520 also
+gives an infinity. An exact zero is +0. If an input is NaN, an infinite input
+meets a zero coefficient, or two products are opposite infinities, the output
+is NaN (0x7E00 in FP16, 0x7FC00000 in FP32); otherwise an infinite product
+gives that infinity.
 
 Tone map
 ~~~~~~~~
@@ -1555,9 +1585,10 @@ has its B response, or has been dropped by an abort or error.
 Reads, writes and their order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-TNR reads the previous frame, the previous alpha and the apron through their
-own read IDs (see "AXI IDs"). It reads only 32-byte words that hold image
-samples, in every plane of the previous frame and in the previous alpha
+TNR reads plane 0 of the previous frame, the previous alpha and the apron
+through their own read IDs, and the chroma planes of a YUV previous frame
+under the apron's IDs (see "AXI IDs"). It reads only 32-byte words that hold
+image samples, in every plane of the previous frame and in the previous alpha
 (rows 0 to H - 1 of plane 0, rows 0 to H / 2 - 1 of a 4:2:0 chroma plane,
 and words holding the samples of columns 0 to W - 1), and words of the apron
 scratch surface. The TNR frame and apron writes go through the write
