@@ -359,9 +359,13 @@ class afl_ref_source;
     return int'((longint'(slot.src_bottom) + 65535) >> 16) - 1;
   endfunction
 
+  // The rectangle's edges sit half a pixel before the centres that p and sx count from, so the
+  // test is on the point moved by 0x8000.
   static function bit outside(afl_slot_cfg slot, longint px, longint py);
-    return px < longint'(slot.src_left) || px >= longint'(slot.src_right) ||
-        py < longint'(slot.src_top) || py >= longint'(slot.src_bottom);
+    longint edge_x = px + 64'sh8000;
+    longint edge_y = py + 64'sh8000;
+    return edge_x < longint'(slot.src_left) || edge_x >= longint'(slot.src_right) ||
+        edge_y < longint'(slot.src_top) || edge_y >= longint'(slot.src_bottom);
   endfunction
 
   // Tap positions of one axis: first tap and count, or the 1-tap choice

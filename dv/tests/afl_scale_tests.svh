@@ -530,6 +530,24 @@ class afl_model_warp_selftest extends afl_model_selftest;
     afl_ref_geom::mesh_position(slot, 12, 7, pu, pv);
     expect_int("mesh u", pu, 4 * 65536 + 32768);
     expect_int("mesh v", pv, 7 * 16384);
+
+    // fill edges: 2x up over [0, 16) keeps offsets 0 and 31 and fills 32
+    slot.src_left = 0;
+    slot.src_right = 16 << 16;
+    slot.src_top = 0;
+    slot.src_bottom = 8 << 16;
+    expect_int("fill at offset 0", afl_ref_source::outside(
+               slot, afl_ref_geom::scale_position(0, 32'h8000, 0), 0), 0);
+    expect_int("fill at offset 31", afl_ref_source::outside(
+               slot, afl_ref_geom::scale_position(0, 32'h8000, 31), 0), 0);
+    expect_int("fill at offset 32", afl_ref_source::outside(
+               slot, afl_ref_geom::scale_position(0, 32'h8000, 32), 0), 1);
+
+    // warp point sx = -0x8000 lies on the left edge, sx = 16 - 0.5 on the right one
+    expect_int("fill at sx -0.5", afl_ref_source::outside(slot, -64'sh8000, 0), 0);
+    expect_int("fill below sx -0.5", afl_ref_source::outside(slot, -64'sh8001, 0), 1);
+    expect_int("fill at sx 15.5", afl_ref_source::outside(slot, 64'hF_8000, 0), 1);
+    expect_int("fill below sx 15.5", afl_ref_source::outside(slot, 64'hF_7FFF, 0), 0);
   endfunction
 
   function void check_filters();
