@@ -126,6 +126,7 @@ package afl_tests_pkg;
     `AFL_ADD_TEST(afl_warp_mesh_test)
     `AFL_ADD_TEST(afl_warp_mesh_wide_test)
     `AFL_ADD_TEST(afl_warp_mesh_errors_test)
+    `AFL_ADD_TEST(afl_fill_edges_test)
     `AFL_ADD_TEST(afl_bus_moments_test)
     `AFL_ADD_TEST(afl_tnr_moments_test)
     `AFL_ADD_TEST(afl_mesh_moments_test)

@@ -626,3 +626,237 @@ class afl_perf_warp_yuv_test extends afl_warp_test;
     end
   endtask
 endclass
+
+// Override fill at the source rectangle's edges. The rectangle's edges lie half a pixel before the
+// first centre, so a scale position p or warp point sx is inside when p + 0x8000 is. Each case
+// lists the destination columns and rows that must take the override colour, worked out by hand,
+// and both the memory and the model's image are checked against that list as well as each other.
+class afl_fill_edges_test extends afl_warp_test;
+  localparam bit [15:0] ONE = 16'h3C00;
+
+  function new();
+    super.new("fill_edges");
+  endfunction
+
+  // One ARGB8 slot over the whole output, override colour (1.0, 0, 1.0) and alpha 1.0
+  function afl_job edge_job(string job_name, bit [9:0] format, int unsigned img_width,
+                            int unsigned img_height, int unsigned dst_width,
+                            int unsigned dst_height, longint unsigned left, longint unsigned top,
+                            longint unsigned right, longint unsigned bottom);
+    afl_job job = output_job(job_name, dst_width, dst_height);
+    afl_slot_cfg slot = job.slots[0];
+    job.make_layer(0, format, img_width, img_height, 0, 0, 0, 0, dst_width, dst_height);
+    slot.src_left = 32'(left);
+    slot.src_top = 32'(top);
+    slot.src_right = 32'(right);
+    slot.src_bottom = 32'(bottom);
+    slot.filter_bypass = 1'b0;
+    slot.line_shape = 3'($urandom_range(3, 0));
+    slot.geom.pxlg_clamp = pick_clamp();
+    slot.src_mask_fill = 1'b1;
+    slot.override_a = 16'hFFFF;
+    slot.override_r = ONE;
+    slot.override_g = 16'h0000;
+    slot.override_b = ONE;
+    return job;
+  endfunction
+
+  function afl_job scale_job(string job_name, bit [9:0] format, int unsigned img_width,
+                             int unsigned img_height, int unsigned dst_width,
+                             int unsigned dst_height, longint unsigned left, longint unsigned top,
+                             longint unsigned right, longint unsigned bottom, bit [31:0] step_x,
+                             bit [31:0] step_y, bit [1:0] length, bit transpose = 1'b0,
+                             bit flip_x = 1'b0, bit flip_y = 1'b0);
+    afl_job job = edge_job(job_name, format, img_width, img_height, dst_width, dst_height, left,
+                           top, right, bottom);
+    afl_slot_cfg slot = job.slots[0];
+    slot.geo_mode = GEO_SCALE;
+    slot.filter_mode = FILTER_POLYPHASE;
+    slot.filter_length_x = length;
+    slot.filter_length_y = length;
+    slot.step_x = step_x;
+    slot.step_y = step_y;
+    slot.transpose = transpose;
+    slot.flip_x = flip_x;
+    slot.flip_y = flip_y;
+    slot.geom.set_coefficients(filter_taps(length), filter_taps(length), $urandom_range(3, 1));
+    return job;
+  endfunction
+
+  // Pure translation by (shift_x, shift_y) pixels, as a perspective matrix with w = 1 or affine
+  function afl_job matrix_job(string job_name, bit [9:0] format, int unsigned img_width,
+                              int unsigned img_height, int unsigned dst_width,
+                              int unsigned dst_height, longint unsigned left, longint unsigned top,
+                              longint unsigned right, longint unsigned bottom, real shift_x,
+                              real shift_y, bit perspective);
+    afl_job job = edge_job(job_name, format, img_width, img_height, dst_width, dst_height, left,
+                           top, right, bottom);
+    afl_slot_cfg slot = job.slots[0];
+    real matrix[9] = '{1.0, 0.0, shift_x, 0.0, 1.0, shift_y, 0.0, 0.0, 1.0};
+    slot.geo_mode = GEO_MATRIX;
+    slot.filter_mode = FILTER_LDC;
+    slot.filter_length_x = TAPS_5;
+    slot.filter_length_y = TAPS_5;
+    slot.geom.set_matrix(matrix);
+    slot.geom.ipt_mode = perspective;
+    return job;
+  endfunction
+
+  // Zero R and B in every source pixel, so an unfilled pixel shows R = B = 0 whatever the filter
+  function void clear_red_blue(afl_slot_cfg slot);
+    int unsigned red = argb8_lane(slot.format, 0);
+    int unsigned blue = argb8_lane(slot.format, 2);
+    for (int unsigned y = 0; y < slot.luma_hpad; y++)
+    for (int unsigned x = 0; x < slot.luma_wpad; x++) begin
+      afl_addr_t pixel = afl_addr_t'(slot.plane_addr[0] + longint'(y) * slot.plane_pitch[0] + 4 * x);
+      sb.image.poke(afl_addr_t'(pixel + red), 8'h00);
+      sb.image.poke(afl_addr_t'(pixel + blue), 8'h00);
+    end
+  endfunction
+
+  function bit [15:0] component(bit from_memory, ref afl_byte_map_t predicted,
+                                input afl_addr_t address);
+    afl_addr_t high = afl_addr_t'(address + 1);
+    if (from_memory) return {env.mem.peek(high), env.mem.peek(address)};
+    return {predicted.exists(high) ? predicted[high] : 8'hFF,
+            predicted.exists(address) ? predicted[address] : 8'hFF};
+  endfunction
+
+  static function bit listed(int values[$], int value);
+    foreach (values[i]) if (values[i] == value) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  static function string list(int values[$]);
+    string text = "";
+    foreach (values[i]) text = {text, i == 0 ? "" : " ", $sformatf("%0d", values[i])};
+    return values.size() == 0 ? "none" : text;
+  endfunction
+
+  // Pixels of the output that hold the override colour against the hand-worked columns and rows
+  function void check_fill(afl_job job, bit from_memory, ref afl_byte_map_t predicted,
+                           input int columns[$], input int rows[$]);
+    string source = from_memory ? "memory" : "model";
+    int unsigned wrong = 0;
+    int unsigned filled = 0;
+    for (int unsigned y = 0; y < job.out_height; y++)
+    for (int unsigned x = 0; x < job.out_width; x++) begin
+      afl_addr_t address = afl_out_layout::sample_address(job, 0, x, y);
+      bit [15:0] red = component(from_memory, predicted, address);
+      bit [15:0] green = component(from_memory, predicted, afl_addr_t'(address + 2));
+      bit [15:0] blue = component(from_memory, predicted, afl_addr_t'(address + 4));
+      bit expected = listed(columns, x) || listed(rows, y);
+      bit override = red == ONE && green == 16'h0000 && blue == ONE;
+      bit plain = red == 16'h0000 && blue == 16'h0000;
+      filled += override;
+      if (expected ? override : plain) continue;
+      wrong++;
+      if (wrong <= 12)
+        afl_log::info(name, $sformatf(
+                      "%s: %s pixel (%0d, %0d) holds R %04h G %04h B %04h, expected %s",
+                      job.name,
+                      source,
+                      x,
+                      y,
+                      red,
+                      green,
+                      blue,
+                      expected ? "the override colour" : "R = B = 0"
+                      ));
+    end
+    if (wrong != 0)
+      afl_log::error(name, $sformatf(
+                     "%s: %0d pixels of %s disagree with fill columns {%s} and rows {%s}",
+                     job.name,
+                     wrong,
+                     source,
+                     list(columns),
+                     list(rows)
+                     ));
+    else
+      afl_log::info(name, $sformatf(
+                    "%s: %s has %0d filled pixels, exactly columns {%s} and rows {%s}",
+                    job.name,
+                    source,
+                    filled,
+                    list(columns),
+                    list(rows)
+                    ));
+  endfunction
+
+  // The model's bytes are taken before the job ends, because a mismatch resyncs the scoreboard
+  task run_edges(afl_job job, int columns[$], int rows[$]);
+    afl_byte_map_t predicted;
+    prepare(job);
+    clear_red_blue(job.slots[0]);
+    sb.predict(job, predicted);
+    check_fill(job, 1'b0, predicted, columns, rows);
+    ring(job);
+    finish_job(job);
+    check_fill(job, 1'b1, predicted, columns, rows);
+  endtask
+
+  virtual task run();
+    bit [9:0] formats[4] = '{FMT_A8R8G8B8, FMT_A8B8G8R8, FMT_B8G8R8A8, FMT_R8G8B8A8};
+    int none[$];
+    fast_memory();
+
+    // 2x up over the whole 16x8 image: p + 1/2 runs from 0.25 to 15.75, so nothing is filled
+    run_edges(scale_job("2x up to 32x16", FMT_A8R8G8B8, 16, 8, 32, 16, 0, 0, 16 << 16, 8 << 16,
+                        32'h8000, 32'h8000, TAPS_1), none, none);
+
+    // offset 32 gives p + 1/2 = 16.25 and offset 16 gives 8.25
+    run_edges(scale_job("2x up to 33x17", FMT_A8R8G8B8, 16, 8, 33, 17, 0, 0, 16 << 16, 8 << 16,
+                        32'h8000, 32'h8000, TAPS_1), '{32}, '{16});
+
+    // the flips move those pixels to column 0 and row 0
+    run_edges(scale_job("2x up to 33x17, flipped", formats[$urandom_range(3, 0)], 16, 8, 33, 17,
+                        0, 0, 16 << 16, 8 << 16, 32'h8000, 32'h8000, TAPS_1, 1'b0, 1'b1, 1'b1),
+              '{0}, '{0});
+
+    // source X runs down the destination, reversed by SlotFlipX, and source Y across it
+    run_edges(scale_job("2x up, transposed and flipped in x", formats[$urandom_range(3, 0)], 16,
+                        8, 17, 33, 0, 0, 16 << 16, 8 << 16, 32'h8000, 32'h8000, TAPS_1, 1'b1,
+                        1'b1, 1'b0), '{16}, '{0});
+
+    // X: 1.5:1 over [3.5, 14.4). Offset 7 gives p = 14.25, inside, but p + 1/2 = 14.75 is not.
+    // Y: 0.75 over [1.75, 7.05). Offset 7 gives p = 6.875 and p + 1/2 = 7.375, and offset 0
+    // gives p = 1.625, left of the edge, while p + 1/2 = 2.125 is inside.
+    run_edges(scale_job("fractional rectangle, 1.5:1 by 0.75", formats[$urandom_range(3, 0)], 16,
+                        10, 9, 9, 64'h3_8000, 64'h1_C000, 64'hE_6666, 64'h7_0CCD, 32'h1_8000,
+                        32'hC000, TAPS_1), '{7, 8}, '{7, 8});
+
+    // X: 5 taps at 2x up over [1.5, 9.25). Offset 15 puts p + 1/2 exactly on the right edge.
+    // Y: 5 taps at 2:1 over [0.5, 9.25). Offset 4 gives p = 9.0 and p + 1/2 = 9.5.
+    run_edges(scale_job("5 taps, 2x up by 2:1", formats[$urandom_range(3, 0)], 12, 12, 17, 6,
+                        64'h1_8000, 64'h8000, 64'h9_4000, 64'h9_4000, 32'h8000, 32'h2_0000, TAPS_5),
+              '{15, 16}, '{4, 5});
+
+    // Perspective with w = 1, shifted so that sx + 1/2 = x + 4.03125 and sy + 1/2 = y + 2.03125:
+    // the first column and row sit just inside [4, 20) x [2, 10), column 16 and row 8 just past.
+    run_edges(matrix_job("perspective just inside", formats[$urandom_range(3, 0)], 22, 12, 18, 10,
+                         4 << 16, 2 << 16, 20 << 16, 10 << 16, 3.53125, 1.53125, 1'b1),
+              '{16, 17}, '{8, 9});
+
+    // sx + 1/2 = x + 3.96875 and sy + 1/2 = y + 1.96875 over [4, 20.75) x [2, 9.75)
+    run_edges(matrix_job("perspective just outside", formats[$urandom_range(3, 0)], 22, 12, 19,
+                         10, 4 << 16, 2 << 16, 64'h14_C000, 64'h9_C000, 3.46875, 1.46875, 1'b1),
+              '{0, 17, 18}, '{0, 8, 9});
+
+    // Affine positions are exact: sx + 1/2 = x + 4 meets both edges of [4, 20) exactly
+    run_edges(matrix_job("affine on the edges", formats[$urandom_range(3, 0)], 22, 12, 17, 9,
+                         4 << 16, 2 << 16, 20 << 16, 10 << 16, 3.5, 1.5, 1'b0),
+              '{16}, '{8});
+
+    // Mesh: sx + 1/2 = 0.75 x + 3 over [3, 14), exact at column 0; sy + 1/2 = y + 2.4375 over
+    // [2.5, 10), just outside at row 0
+    if (num_slots == MAX_SLOTS) begin
+      real value[6] = '{0.75, 0.0, 2.625, 0.0, 1.0, 1.9375};
+      afl_job job = matrix_job("mesh across the edges", formats[$urandom_range(3, 0)], 16, 12, 17,
+                               10, 3 << 16, 64'h2_8000, 14 << 16, 10 << 16, 0.0, 0.0, 1'b0);
+      job.slots[0].geo_mode = GEO_MESH;
+      set_mesh(job.slots[0], 1, 1, 2, 1, value, 0.0);
+      run_edges(job, '{15, 16}, '{0, 8, 9});
+    end
+  endtask
+endclass
