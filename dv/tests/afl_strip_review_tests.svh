@@ -123,20 +123,25 @@ class afl_strip_fp16_untapped_test extends afl_strip_case_test;
         job.set_clear(0, 8, 8, 30, 30);
         slot.clear_mask = 8'h01;
       end
+      // Fill only happens past the far edge of the rectangle. Each far edge lies more than one
+      // past the last column and row a live tap reads, so the filled lanes' taps clamp to an edge
+      // column and row that no live tap reads.
       5: begin
         longint unsigned left = (longint'(3) << 16) + 32'hC000;
         longint unsigned top = (longint'(2) << 16) + 32'hD000;
-        where = "filled lanes left of and above the window, 1 tap at 4x up";
-        window_layer(job, 0, FMT_RGBA16F, 3, 2, 66, 36, 24, 16, left, top, left + 32'h4000 * 66,
-                     top + 32'h4000 * 36, 32'h4000, 32'h4000, TAPS_1, TAPS_1, 1'b0, flip_x, flip_y);
+        where = "filled lanes left of and above the window, flipped, 1 tap at 2:1";
+        window_layer(job, 0, FMT_RGBA16F, 3, 2, 66, 36, 108, 60, left, top,
+                     left + 32'h20000 * 50 + 32'h8000, top + 32'h20000 * 27 + 32'h8000, 32'h20000,
+                     32'h20000, TAPS_1, TAPS_1, 1'b0, 1'b1, 1'b1);
         slot.src_mask_fill = 1'b1;
       end
       6: begin
         longint unsigned left = (longint'(3) << 16) + 32'hE666;
         longint unsigned top = (longint'(2) << 16) + 32'hE000;
-        where = "filled lanes left of and above the window, 2 taps at 2x up";
-        window_layer(job, 0, FMT_RGBA16F, 3, 2, 66, 36, 40, 24, left, top, left + 32'h8000 * 66,
-                     top + 32'h8000 * 36, 32'h8000, 32'h8000, TAPS_2, TAPS_2, 1'b0, flip_x, flip_y);
+        where = "filled lanes right of and below the window, 2 taps at 4:1 by 3:1";
+        window_layer(job, 0, FMT_RGBA16F, 3, 2, 66, 36, 168, 78, left, top,
+                     left + 32'h40000 * 40 + 32'h8000, top + 32'h30000 * 24 - 32'h8000, 32'h40000,
+                     32'h30000, TAPS_2, TAPS_2, 1'b0, 1'b0, 1'b0);
         slot.src_mask_fill = 1'b1;
       end
       7: begin
