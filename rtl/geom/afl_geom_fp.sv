@@ -25,6 +25,7 @@ module afl_geom_fp
   localparam int unsigned Stages = 3;
   localparam int unsigned ClearRects = 8;
   localparam afl_pos_t WarpBias = afl_pos_t'(32'h0400) - afl_pos_t'(32'h1_0000);
+  localparam afl_pos_t HalfPixel = afl_pos_t'(32'h8000);
 
   logic [Stages-1:0] valid_q;
   logic enable;
@@ -76,7 +77,9 @@ module afl_geom_fp
   logic [7:0] clear_mask_0;
   logic [PPC-1:0] in_pass_0;
   logic [PPC-1:0] cleared_0;
+  afl_rect_u14p16_t src_0;
 
+  assign src_0 = cfg.cfg.slot[lanes.quad.pass.slot].src_rect;
   assign geo_mode_0 = cfg.cfg.slot[lanes.quad.pass.slot].ctrl.geo_mode;
   assign polyphase_bypass_0 = cfg.cfg.slot[lanes.quad.pass.slot].ctrl.filter_bypass &&
       cfg.cfg.slot[lanes.quad.pass.slot].ctrl.filter_mode == FILTER_POLYPHASE;
@@ -113,6 +116,10 @@ module afl_geom_fp
   afl_pos_t [PPC-1:0] pos_x_1;
   afl_pos_t [PPC-1:0] pos_y_1;
   afl_rect_u14p16_t src_1;
+  afl_pos_t fill_left_1;
+  afl_pos_t fill_right_1;
+  afl_pos_t fill_top_1;
+  afl_pos_t fill_bottom_1;
   logic src_mask_fill_1;
   logic warp_1;
   logic transpose_1;
@@ -126,7 +133,14 @@ module afl_geom_fp
       invalid_1 <= lanes.invalid;
       pos_x_1 <= lanes.pos_x;
       pos_y_1 <= lanes.pos_y;
-      src_1 <= cfg.cfg.slot[lanes.quad.pass.slot].src_rect;
+      src_1 <= src_0;
+      // A lane is inside when pos + 1/2 lies in the rectangle, because pos puts
+      // column centres on integers. The half comes off the bounds here so the
+      // compare's stage has no add.
+      fill_left_1 <= afl_pos_t'(src_0.left) - HalfPixel;
+      fill_right_1 <= afl_pos_t'(src_0.right) - HalfPixel;
+      fill_top_1 <= afl_pos_t'(src_0.top) - HalfPixel;
+      fill_bottom_1 <= afl_pos_t'(src_0.bottom) - HalfPixel;
       src_mask_fill_1 <= cfg.cfg.slot[lanes.quad.pass.slot].ctrl.src_mask_fill;
       warp_1 <= geo_mode_0 inside {GEO_IPT, GEO_MESH};
       transpose_1 <= cfg.cfg.slot[lanes.quad.pass.slot].ctrl.transpose;
@@ -191,9 +205,8 @@ module afl_geom_fp
           phase_x_2[lane] <= pos_x_1[lane][POS_FRAC_W-1-:PHASE_W];
           phase_y_2[lane] <= pos_y_1[lane][POS_FRAC_W-1-:PHASE_W];
         end
-        outside = pos_x_1[lane] < afl_pos_t'(src_1.left) ||
-            pos_x_1[lane] >= afl_pos_t'(src_1.right) || pos_y_1[lane] < afl_pos_t'(src_1.top) ||
-            pos_y_1[lane] >= afl_pos_t'(src_1.bottom);
+        outside = pos_x_1[lane] < fill_left_1 || pos_x_1[lane] >= fill_right_1 ||
+            pos_y_1[lane] < fill_top_1 || pos_y_1[lane] >= fill_bottom_1;
         fill_2[lane] <= (src_mask_fill_1 && outside) || (warp_1 && invalid_1[lane]);
       end
       clamp_2.x0 <= src_1.left[31:POS_FRAC_W];

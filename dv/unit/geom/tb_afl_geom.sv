@@ -12,6 +12,7 @@ module tb_afl_geom;
   localparam int unsigned PassesPerJob = 30;
   localparam int unsigned Area = 512;
   localparam longint Unit = 64'h1_0000;
+  localparam longint Half = Unit / 2;
   localparam longint Lanes = longint'(PPC);
 
   logic clk;
@@ -67,6 +68,11 @@ module tb_afl_geom;
   int out_rate;
   bit general;
   bit strip_mix;
+
+  // Pixels seen and filled while an edge case runs, by destination position
+  bit edge_map;
+  bit edge_seen[longint];
+  bit edge_filled[longint];
 
   function automatic longint max2(input longint a, input longint b);
     return a > b ? a : b;
@@ -274,9 +280,11 @@ module tb_afl_geom;
             end
           end
           quad.lanes[lane] = lane_on;
+          // Positions put a column's centre on the integer and the rectangle
+          // counts edges, so the pixel is tested half a pixel further on
           quad.fill[lane] = lane_on && s.ctrl.src_mask_fill
-              && (px < longint'(s.src_rect.left) || px >= longint'(s.src_rect.right)
-              || py < longint'(s.src_rect.top) || py >= longint'(s.src_rect.bottom));
+              && (px + Half < longint'(s.src_rect.left) || px + Half >= longint'(s.src_rect.right)
+              || py + Half < longint'(s.src_rect.top) || py + Half >= longint'(s.src_rect.bottom));
           tap_x[lane] = first_tap(px, length_of(s, 1'b0));
           tap_y[lane] = first_tap(py, length_of(s, 1'b1));
           rec.plan.phase_x[lane] = PHASE_W'(px >> 11);
@@ -590,6 +598,18 @@ module tb_afl_geom;
     return pass;
   endfunction
 
+  task automatic note_quad(input afl_quad_t q);
+    for (int lane = 0; lane < PPC; lane++) begin
+      longint x;
+      longint y;
+      if (!q.lanes[lane]) continue;
+      x = q.column ? longint'(q.x) : longint'(q.x) + longint'(lane);
+      y = q.column ? longint'(q.y) + longint'(lane) : longint'(q.y);
+      edge_seen[(y<<16)+x] = 1'b1;
+      if (q.fill[lane]) edge_filled[(y<<16)+x] = 1'b1;
+    end
+  endtask
+
   // Request monitor
   always @(posedge clk) begin
     if (rst_n && !unchecked && req_s.valid && req_s.ready) begin
@@ -623,6 +643,7 @@ module tb_afl_geom;
         afl_src_rec_t rec;
         want = expected.pop_front();
         rec  = want.rec;
+        if (edge_map) note_quad(dest_unpack(afl_src_rec_t'(req_s.data.rec).dest));
         if (rec.dest.fill != '0) begin
           filled++;
         end
@@ -654,6 +675,7 @@ module tb_afl_geom;
       end else begin
         afl_strip_item_t want;
         want = expected_items.pop_front();
+        if (edge_map && !item_s.data.foot) note_quad(dest_unpack(item_s.data.dest));
         if (item_s.data !== want) begin
           errors++;
           if (errors < 10) begin
@@ -801,6 +823,89 @@ module tb_afl_geom;
              real'(quads * PPC) / real'(cycle - start_cycle));
   endtask
 
+  function automatic afl_slot_cfg_t edge_slot(input int src_width, input int src_height,
+                                               input int dst_width, input int dst_height,
+                                               input logic [31:0] step,
+                                               input afl_filter_len_e length);
+    afl_slot_cfg_t s;
+    s = '0;
+    s.ctrl.enable = 1'b1;
+    s.ctrl.geo_mode = GEO_SCALE;
+    s.ctrl.src_mask_fill = 1'b1;
+    s.dst_rect = '{left: 16'd0, top: 16'd0, right: 16'(dst_width), bottom: 16'(dst_height)};
+    s.src_rect = '{left: 32'd0, top: 32'd0, right: 32'(src_width) << 16,
+                   bottom: 32'(src_height) << 16};
+    s.step_x = step;
+    s.step_y = step;
+    s.sclr.length_x = length;
+    s.sclr.length_y = length;
+    return s;
+  endfunction
+
+  // One slot over its whole destination. Exactly the pixels of destination
+  // column fill_column and row fill_row must be filled (-1 for none), as
+  // worked out by hand for each case.
+  task automatic run_edge(input string name, input afl_slot_cfg_t s, input int fill_column,
+                          input int fill_row);
+    afl_desc_t desc;
+    int width;
+    int height;
+    int wrong;
+    int count;
+    desc = afl_desc_t'(0);
+    desc.slot[0] = s;
+    cfg.cfg = desc;
+    width = int'(s.dst_rect.right);
+    height = int'(s.dst_rect.bottom);
+    edge_seen.delete();
+    edge_filled.delete();
+    edge_map = 1'b1;
+    @(negedge clk);
+    for (int ty = 0; ty < height; ty += TILE_H) begin
+      for (int tx = 0; tx < width; tx += TILE_W) begin
+        afl_pass_t pass;
+        pass = '0;
+        pass.tile_x = 16'(tx);
+        pass.tile_y = 16'(ty);
+        pass.tile_box = '{x0: 16'(tx), y0: 16'(ty), x1: 16'(tx + TILE_W), y1: 16'(ty + TILE_H)};
+        pass.pass_box = '{x0: 16'(tx), y0: 16'(ty), x1: 16'(min2(tx + TILE_W, width)),
+                          y1: 16'(min2(ty + TILE_H, height))};
+        pass.first = 1'b1;
+        pass.last = 1'b1;
+        model_pass(pass);
+        pass_s.valid = 1'b1;
+        pass_s.data  = pass;
+        @(posedge clk);
+        while (!pass_s.ready) @(posedge clk);
+        @(negedge clk);
+      end
+    end
+    pass_s.valid = 1'b0;
+    while (!all_seen()) @(posedge clk);
+    edge_map = 1'b0;
+
+    wrong = 0;
+    count = 0;
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        longint key;
+        bit want;
+        key  = (longint'(y) << 16) + longint'(x);
+        want = x == fill_column || y == fill_row;
+        if (edge_filled.exists(key)) count++;
+        if (!edge_seen.exists(key) || edge_filled.exists(key) != want) begin
+          wrong++;
+          if (wrong <= 4) begin
+            $error("edge %s: pixel (%0d, %0d) seen %0d filled %0d, want filled %0d", name, x, y,
+                   edge_seen.exists(key), edge_filled.exists(key), want);
+          end
+        end
+      end
+    end
+    errors += wrong;
+    $display("edge %s: %0d of %0d pixels filled, %0d wrong", name, count, width * height, wrong);
+  endtask
+
   // Watchdog
   initial begin
     repeat (TimeoutCycles) @(posedge clk);
@@ -823,6 +928,7 @@ module tb_afl_geom;
     last_quad_items = 0;
     band_count = 0;
     unchecked = 1'b0;
+    edge_map = 1'b0;
     in_rate = 100;
     out_rate = 100;
     pass_s.valid = 1'b0;
@@ -898,6 +1004,28 @@ module tb_afl_geom;
     run_downscale("1to1_10tap", 32'h1_0000, FILTER_10TAP);
     run_downscale("4to1_10tap", 32'h4_0000, FILTER_10TAP);
     run_downscale("1to1_10tap_transposed", 32'h1_0000, FILTER_10TAP, 1'b1);
+
+    // Fill at the source rectangle's edges. At 2x up an edge-aligned
+    // destination samples exactly inside, and one more column or row lands a
+    // quarter pixel past the far edge. At 2:1 over 31x15 source pixels the
+    // last column and row land exactly on the far edges.
+    begin
+      afl_slot_cfg_t s;
+      s = edge_slot(16, 8, 32, 16, 32'h8000, FILTER_1TAP);
+      run_edge("2x up 32x16", s, -1, -1);
+      s = edge_slot(16, 8, 33, 17, 32'h8000, FILTER_1TAP);
+      run_edge("2x up 33x17", s, 32, 16);
+      s.ctrl.flip_x = 1'b1;
+      s.ctrl.flip_y = 1'b1;
+      run_edge("2x up 33x17 flipped", s, 0, 0);
+      s = edge_slot(16, 8, 17, 33, 32'h8000, FILTER_1TAP);
+      s.ctrl.transpose = 1'b1;
+      run_edge("2x up 17x33 transposed", s, 16, 32);
+      s = edge_slot(31, 15, 16, 8, 32'h2_0000, FILTER_1TAP);
+      run_edge("2:1 down 16x8", s, 15, 7);
+      s = edge_slot(31, 15, 16, 8, 32'h2_0000, FILTER_5TAP);
+      run_edge("2:1 down 16x8 5-tap", s, 15, 7);
+    end
 
     if (errors != 0) begin
       $fatal(1, "tb_afl_geom: %0d errors", errors);

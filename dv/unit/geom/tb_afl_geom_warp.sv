@@ -356,9 +356,14 @@ module tb_afl_geom_warp;
     end
   end
 
-  // Requests: every lane's 4x4 block and phases where "Warp footprints" puts them
+  // Requests: every lane's 4x4 block and phases where "Warp footprints" puts
+  // them, and once per quad its fill lanes. The point (sx, sy) is Pu and Pv
+  // less half a pixel, so a lane is inside when Pu and Pv lie in the rectangle.
   longint requests;
   longint quads;
+  longint filled;
+  bit edge_map;
+  bit edge_filled[longint];
 
   always @(posedge clk) begin
     if (rst_n && req_s.valid && req_s.ready) begin
@@ -367,7 +372,37 @@ module tb_afl_geom_warp;
       rec  = afl_src_rec_t'(req_s.data.rec);
       quad = dest_unpack(rec.dest);
       requests++;
-      if (rec.plan.part_last) quads++;
+      if (rec.plan.part_last) begin
+        quads++;
+        for (int lane = 0; lane < PPC; lane++) begin
+          longint pu;
+          longint pv;
+          real ru;
+          real rv;
+          bit valid;
+          bit outside;
+          int x;
+          if (!quad.lanes[lane]) continue;
+          x = int'(quad.x) + lane;
+          valid = 1'b1;
+          if (mesh_mode) begin
+            spec_mesh(slot_cfg, x, int'(quad.y), pu, pv, ru, rv);
+          end else begin
+            spec_persp(slot_cfg, x, int'(quad.y), pu, pv, valid);
+          end
+          outside = pu < longint'(slot_cfg.src_rect.left) || pu >= longint'(slot_cfg.src_rect.right)
+              || pv < longint'(slot_cfg.src_rect.top) || pv >= longint'(slot_cfg.src_rect.bottom);
+          if (quad.fill[lane]) filled++;
+          if (edge_map && quad.fill[lane]) edge_filled[(longint'(quad.y)<<16)+longint'(x)] = 1'b1;
+          if (quad.fill[lane] != (!valid || (slot_cfg.ctrl.src_mask_fill && outside))) begin
+            errors++;
+            if (errors < 10) begin
+              $error("pixel (%0d, %0d): fill %0d with Pu %0d Pv %0d valid %0d", x, quad.y,
+                     quad.fill[lane], pu, pv, valid);
+            end
+          end
+        end
+      end
       for (int lane = 0; lane < PPC; lane++) begin
         if (rec.plan.part_lanes[lane]) begin
           longint pu;
@@ -544,6 +579,7 @@ module tb_afl_geom_warp;
     far_lanes = 0;
     requests = 0;
     quads = 0;
+    filled = 0;
     worst = 0.0;
   endtask
 
@@ -582,8 +618,8 @@ module tb_afl_geom_warp;
     repeat (100) @(posedge clk);
     percent = checked == 0 ? 0.0 : 100.0 * real'(inside_target) / real'(checked);
     $display(
-        "%s %s: %0d pixels, %0.3f%% within 1/64, worst %0.6f, %0d invalid, %0d far out, %0.3f requests per quad",
-        mode, name, checked, percent, worst, invalid_lanes, far_lanes,
+        "%s %s: %0d pixels, %0.3f%% within 1/64, worst %0.6f, %0d invalid, %0d far out, %0d filled, %0.3f requests per quad",
+        mode, name, checked, percent, worst, invalid_lanes, far_lanes, filled,
         real'(requests) / real'(quads));
     if (measure) begin
       if (percent < 99.9) begin
@@ -600,6 +636,45 @@ module tb_afl_geom_warp;
 
   longint mode_checked[string];
   longint mode_within [string];
+
+  // An affine warp that moves the source by (shift - 1/2, shift - 1/2), so
+  // Pu = x + shift and Pv = y + shift, over the rectangle 8..40 x 4..20. The
+  // filled pixels are worked out by hand: a shift of 0 puts Pu exactly on
+  // the edges, and -2^-14 just below them.
+  task automatic run_edges(input string name, input int shift, input int left, input int right,
+                           input int top, input int bottom);
+    afl_slot_cfg_t s;
+    int wrong;
+    s = base_slot(GEO_IPT);
+    s.ctrl.src_mask_fill = 1'b1;
+    s.src_rect = '{left: 32'd8 << 16, top: 32'd4 << 16, right: 32'd40 << 16, bottom: 32'd20 << 16};
+    s.persp[0] = 32'h0100_0000;
+    s.persp[4] = 32'h0100_0000;
+    s.persp[2] = 32'(-8192 + shift);
+    s.persp[5] = 32'(-8192 + shift);
+    s.persp[8] = 32'h1000_0000;
+    load(s, 1'b0);
+    edge_filled.delete();
+    edge_map = 1'b1;
+    send(make_pass(0, 0, 0, TILE_H, 1'b0));
+    repeat (200) @(posedge clk);
+    while (u_dut.lanes_valid || u_dut.req_valid) @(posedge clk);
+    repeat (50) @(posedge clk);
+    edge_map = 1'b0;
+    wrong = 0;
+    for (int y = 0; y < TILE_H; y++) begin
+      for (int x = 0; x < TILE_W; x++) begin
+        bit want;
+        want = x < left || x >= right || y < top || y >= bottom;
+        if (edge_filled.exists((longint'(y) << 16) + longint'(x)) != want) begin
+          wrong++;
+          if (wrong <= 4) $error("edges %s: pixel (%0d, %0d) should be filled %0d", name, x, y, want);
+        end
+      end
+    end
+    errors += wrong;
+    $display("edges %s: %0d pixels filled, %0d wrong, %0d quads", name, filled, wrong, quads);
+  endtask
 
   // Full tiles of a 512x256 destination: rate and waits at pass starts
   task automatic run_rate(input int spacing);
@@ -671,6 +746,7 @@ module tb_afl_geom_warp;
     mesh_columns = 0;
     mesh_rows = 0;
     mesh_mode = 1'b0;
+    edge_map = 1'b0;
     first_wait_passes = 0;
     started_q = 1'b0;
     pass_s.valid = 1'b0;
@@ -703,13 +779,19 @@ module tb_afl_geom_warp;
     run_rows("perspective", "head pose, wide");
     h = '{'{1.1, 0.0, -100.0}, '{0.05, 1.0, 0.0}, '{-6.0e-5, 1.5e-4, 1.0}};
     set_matrix(s, h);
+    s.ctrl.src_mask_fill = 1'b1;
     load(s, 1'b0);
     run_rows("perspective", "keystone");
+    s.ctrl.src_mask_fill = 1'b0;
     // w reaches zero inside the frame, so the lower rows are invalid
     h = '{'{1.0, 0.0, 0.0}, '{0.0, 1.0, 0.0}, '{0.0, -6.0e-4, 1.0}};
     set_matrix(s, h);
     load(s, 1'b0);
     run_rows("perspective", "horizon", 1'b0);
+
+    // Fill at the rectangle's edges, each edge hit exactly and just inside or outside
+    run_edges("on the edges", 0, 8, 40, 4, 20);
+    run_edges("just below the edges", -1, 9, 41, 5, 21);
 
     // Affine
     s = base_slot(GEO_IPT);
