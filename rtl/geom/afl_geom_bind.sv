@@ -31,5 +31,12 @@ bind afl_geom afl_geom_chk u_afl_geom_chk (
     .mesh_req_tag   (mesh_req_tag),
     .mesh_resp_valid(mesh_resp_valid),
     .mesh_resp_tag  (mesh_resp_tag),
-    .mesh_resp_last (mesh_resp_last)
+    .mesh_resp_last (mesh_resp_last),
+    .cfg_bank       (cfg.cfg),
+    .fp_lanes_valid (lanes_q_valid),
+    .fp_lanes_ready (lanes_q_ready),
+    .fp_lanes       (lanes_q),
+    .fp_taps_valid  (taps_valid),
+    .fp_taps_ready  (taps_ready),
+    .fp_taps        (taps)
 );

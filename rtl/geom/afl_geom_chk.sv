@@ -35,7 +35,14 @@ module afl_geom_chk
     input logic            [RD_TAG_W-1:0] mesh_req_tag,
     input logic                           mesh_resp_valid,
     input logic            [RD_TAG_W-1:0] mesh_resp_tag,
-    input logic                           mesh_resp_last
+    input logic                           mesh_resp_last,
+    input afl_desc_t                      cfg_bank,
+    input logic                           fp_lanes_valid,
+    input logic                           fp_lanes_ready,
+    input afl_geom_lanes_t                fp_lanes,
+    input logic                           fp_taps_valid,
+    input logic                           fp_taps_ready,
+    input afl_geom_taps_t                 fp_taps
 );
 
   localparam int unsigned Depth = 64;
@@ -383,6 +390,61 @@ module afl_geom_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       item_valid && !item_data.foot |-> item_data.nofetch ==
       ((item_quad.lanes & ~item_quad.fill) == '0 || rows == 0));
+
+  // Fill lanes at the footprint stages
+  localparam int unsigned FillDepth = 4;
+  localparam int unsigned FillPtrW = $clog2(FillDepth);
+  localparam int unsigned WideW = POS_W + 2;
+
+  typedef logic signed [WideW-1:0] wide_pos_t;
+
+  // A lane is filled when its warp is invalid, or under SrcMaskPixelFillMode
+  // when its position plus half a pixel leaves the source rectangle
+  function automatic logic [PPC-1:0] fill_rule(input afl_geom_lanes_t l, input afl_desc_t bank);
+    afl_slot_cfg_t s;
+    logic warp;
+    s = bank.slot[l.quad.pass.slot];
+    warp = s.ctrl.geo_mode inside {GEO_IPT, GEO_MESH};
+    for (int lane = 0; lane < PPC; lane++) begin
+      wide_pos_t x;
+      wide_pos_t y;
+      logic outside;
+      x = WideW'(l.pos_x[lane]) + WideW'(32'h8000);
+      y = WideW'(l.pos_y[lane]) + WideW'(32'h8000);
+      outside = x < $signed(WideW'(s.src_rect.left)) || x >= $signed(WideW'(s.src_rect.right))
+          || y < $signed(WideW'(s.src_rect.top)) || y >= $signed(WideW'(s.src_rect.bottom));
+      fill_rule[lane] = (warp && l.invalid[lane]) || (s.ctrl.src_mask_fill && outside);
+    end
+  endfunction
+
+  logic [PPC-1:0] fill_fifo_q[FillDepth];
+  logic [FillPtrW-1:0] fill_head_q;
+  logic [FillPtrW-1:0] fill_tail_q;
+  logic fp_in;
+  logic fp_out;
+
+  assign fp_in  = fp_lanes_valid && fp_lanes_ready;
+  assign fp_out = fp_taps_valid && fp_taps_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_head_q <= '0;
+      fill_tail_q <= '0;
+    end else begin
+      if (fp_in) begin
+        fill_fifo_q[fill_tail_q] <= fill_rule(fp_lanes, cfg_bank);
+        fill_tail_q <= fill_tail_q + 1'b1;
+      end
+      if (fp_out) begin
+        fill_head_q <= fill_head_q + 1'b1;
+      end
+    end
+  end
+
+  a_fill_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fp_out |-> fill_head_q != fill_tail_q
+      && fp_taps.fill == (fill_fifo_q[fill_head_q] & fp_taps.lanes));
 
   // Mesh reads
   localparam int unsigned Tags = 2 ** RD_TAG_W;
