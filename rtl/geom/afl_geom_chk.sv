@@ -411,8 +411,8 @@ module afl_geom_chk
       logic outside;
       x = WideW'(l.pos_x[lane]) + WideW'(32'h8000);
       y = WideW'(l.pos_y[lane]) + WideW'(32'h8000);
-      outside = x < $signed(WideW'(s.src_rect.left)) || x >= $signed(WideW'(s.src_rect.right))
-          || y < $signed(WideW'(s.src_rect.top)) || y >= $signed(WideW'(s.src_rect.bottom));
+      outside = x < $signed(WideW'(s.src_rect.left)) || x >= $signed(WideW'(s.src_rect.right)) ||
+          y < $signed(WideW'(s.src_rect.top)) || y >= $signed(WideW'(s.src_rect.bottom));
       fill_rule[lane] = (warp && l.invalid[lane]) || (s.ctrl.src_mask_fill && outside);
     end
   endfunction

@@ -602,11 +602,13 @@ module tb_afl_geom;
     for (int lane = 0; lane < PPC; lane++) begin
       longint x;
       longint y;
+      longint key;
       if (!q.lanes[lane]) continue;
       x = q.column ? longint'(q.x) : longint'(q.x) + longint'(lane);
       y = q.column ? longint'(q.y) + longint'(lane) : longint'(q.y);
-      edge_seen[(y<<16)+x] = 1'b1;
-      if (q.fill[lane]) edge_filled[(y<<16)+x] = 1'b1;
+      key = (y << 16) + x;
+      edge_seen[key] = 1'b1;
+      if (q.fill[lane]) edge_filled[key] = 1'b1;
     end
   endtask
 
@@ -642,8 +644,9 @@ module tb_afl_geom;
         afl_fp_req_t  want;
         afl_src_rec_t rec;
         want = expected.pop_front();
-        rec  = want.rec;
-        if (edge_map) note_quad(dest_unpack(afl_src_rec_t'(req_s.data.rec).dest));
+        rec  = req_s.data.rec;
+        if (edge_map) note_quad(dest_unpack(rec.dest));
+        rec = want.rec;
         if (rec.dest.fill != '0) begin
           filled++;
         end
@@ -823,18 +826,21 @@ module tb_afl_geom;
              real'(quads * PPC) / real'(cycle - start_cycle));
   endtask
 
-  function automatic afl_slot_cfg_t edge_slot(input int src_width, input int src_height,
-                                               input int dst_width, input int dst_height,
-                                               input logic [31:0] step,
-                                               input afl_filter_len_e length);
+  function automatic afl_slot_cfg_t edge_slot(
+      input int src_width, input int src_height, input int dst_width, input int dst_height,
+      input logic [31:0] step, input afl_filter_len_e length);
     afl_slot_cfg_t s;
     s = '0;
     s.ctrl.enable = 1'b1;
     s.ctrl.geo_mode = GEO_SCALE;
     s.ctrl.src_mask_fill = 1'b1;
     s.dst_rect = '{left: 16'd0, top: 16'd0, right: 16'(dst_width), bottom: 16'(dst_height)};
-    s.src_rect = '{left: 32'd0, top: 32'd0, right: 32'(src_width) << 16,
-                   bottom: 32'(src_height) << 16};
+    s.src_rect = '{
+        left: 32'd0,
+        top: 32'd0,
+        right: 32'(src_width) << 16,
+        bottom: 32'(src_height) << 16
+    };
     s.step_x = step;
     s.step_y = step;
     s.sclr.length_x = length;
@@ -868,8 +874,12 @@ module tb_afl_geom;
         pass.tile_x = 16'(tx);
         pass.tile_y = 16'(ty);
         pass.tile_box = '{x0: 16'(tx), y0: 16'(ty), x1: 16'(tx + TILE_W), y1: 16'(ty + TILE_H)};
-        pass.pass_box = '{x0: 16'(tx), y0: 16'(ty), x1: 16'(min2(tx + TILE_W, width)),
-                          y1: 16'(min2(ty + TILE_H, height))};
+        pass.pass_box = '{
+            x0: 16'(tx),
+            y0: 16'(ty),
+            x1: 16'(min2(tx + TILE_W, width)),
+            y1: 16'(min2(ty + TILE_H, height))
+        };
         pass.first = 1'b1;
         pass.last = 1'b1;
         model_pass(pass);

@@ -382,6 +382,7 @@ module tb_afl_geom_warp;
           bit valid;
           bit outside;
           int x;
+          longint key;
           if (!quad.lanes[lane]) continue;
           x = int'(quad.x) + lane;
           valid = 1'b1;
@@ -393,7 +394,8 @@ module tb_afl_geom_warp;
           outside = pu < longint'(slot_cfg.src_rect.left) || pu >= longint'(slot_cfg.src_rect.right)
               || pv < longint'(slot_cfg.src_rect.top) || pv >= longint'(slot_cfg.src_rect.bottom);
           if (quad.fill[lane]) filled++;
-          if (edge_map && quad.fill[lane]) edge_filled[(longint'(quad.y)<<16)+longint'(x)] = 1'b1;
+          key = (longint'(quad.y) << 16) + longint'(x);
+          if (edge_map && quad.fill[lane]) edge_filled[key] = 1'b1;
           if (quad.fill[lane] != (!valid || (slot_cfg.ctrl.src_mask_fill && outside))) begin
             errors++;
             if (errors < 10) begin
@@ -647,7 +649,12 @@ module tb_afl_geom_warp;
     int wrong;
     s = base_slot(GEO_IPT);
     s.ctrl.src_mask_fill = 1'b1;
-    s.src_rect = '{left: 32'd8 << 16, top: 32'd4 << 16, right: 32'd40 << 16, bottom: 32'd20 << 16};
+    s.src_rect = '{
+        left: 32'd8 << 16,
+        top: 32'd4 << 16,
+        right: 32'd40 << 16,
+        bottom: 32'd20 << 16
+    };
     s.persp[0] = 32'h0100_0000;
     s.persp[4] = 32'h0100_0000;
     s.persp[2] = 32'(-8192 + shift);
@@ -668,7 +675,8 @@ module tb_afl_geom_warp;
         want = x < left || x >= right || y < top || y >= bottom;
         if (edge_filled.exists((longint'(y) << 16) + longint'(x)) != want) begin
           wrong++;
-          if (wrong <= 4) $error("edges %s: pixel (%0d, %0d) should be filled %0d", name, x, y, want);
+          if (wrong <= 4)
+            $error("edges %s: pixel (%0d, %0d) should be filled %0d", name, x, y, want);
         end
       end
     end
