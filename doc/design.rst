@@ -52,7 +52,12 @@ A queued job goes through fetch, check, surface ids, then waits. When the
 running job has completed, the loader fetches the new job's tables and writes
 them on the table bus, and then the pending bank is copied into the active
 bank in one cycle and ``job_start`` pulses. Because tables load only after
-completion, no unit ever sees a table change under a running job. The checks
+completion, no unit ever sees a table change under a running job. An abort
+or the first table read error cancels both the loader's walk and the
+reader's table command, including one the reader takes in the cycle of the
+cancel, so no further table burst is requested. Bursts already requested
+keep their tags and their space in the beat FIFO until they return, and
+their data is dropped. A descriptor fetch is never cancelled. The checks
 run as a job-level pipeline and a per-slot pipeline (one slot per cycle),
 then a priority pick of the lowest code. A failed job is held until every
 earlier job has been reported, so reports follow doorbell order. Each report
@@ -194,7 +199,9 @@ its lengths. First taps are
 clamped to within one block of the source box (for example
 [floor(SrcLeft) - 3, ceil(SrcRight) - 1] for the 4x4 warp block). This
 changes no sample, because the cache clamps every tap to the box, but it lets
-lanes far outside the source share a footprint.
+lanes far outside the source share a footprint. The fill test compares
+each position with the source rectangle's edges less half a pixel, which
+stage 1 takes off the bounds, so that the compare stage has no add.
 
 ``afl_geom_split`` then cuts the quad. Each clock it takes the remaining lane
 with the leftmost block, the lanes whose blocks end within the footprint's
@@ -1889,20 +1896,20 @@ single small cells, and paths from ports carry the whole port delay, so it
 is much lower. It shows where layout repair has the most work, not whether
 the clock is met.
 
-The runs of the current RTL are in the table below. The colour units and
-TNR changed in this round and were run on their own commits, whose RTL of
-each unit is the landed RTL (c337c1a for input colour, 9796bf3 for output
-colour, 8c3593c and 53d8374 for TNR). The other units did not change and
-were run at 217dcba. Each row is its own ``make synth-<build>-<unit>``
+The runs of the current RTL are in the table below. Each unit was run on a
+commit whose RTL of that unit is the current RTL: e7aca9b for the front end,
+45b8124 for the geometry engine, f01ea18 for the write DMA, c337c1a for
+input colour, 9796bf3 for output colour, 8c3593c and 53d8374 for TNR, and
+217dcba for the rest. Each row is its own ``make synth-<build>-<unit>``
 call, so the set is consistent in its RTL but is not one ``make synth``
 call, and the small build whole was not run on this RTL.
 
 ===== =============== ========== ============ ========== ============ =======
 build unit            slack (ps) netlist (ps) area (um2) of it macros flops
 ===== =============== ========== ============ ========== ============ =======
-large front end       11         -209         46,695     1,147        97,716
+large front end       42         -184         46,671     1,147        97,716
 large tile scheduler  0          23           1,934      0            2,503
-large geometry        30         -302         41,584     4,403        57,153
+large geometry        3          -309         41,650     4,403        57,221
 large chroma windows  21         -60          2,132      0            3,013
 large surface cache   3          -295         76,103     29,445       39,890
 large read DMA        10         -38          2,005      0            3,366
@@ -1912,7 +1919,7 @@ large input color     18         -1,331       322,120    30,686       385,831
 large blender         21         -218         35,699     17,612       23,113
 large TNR             4          -1,110       137,704    45,955       90,239
 large output color    -5         -177         88,884     0            108,395
-large write DMA       15         -44          6,193      1,731        8,422
+large write DMA       26         -48          6,200      1,731        8,432
 small unpack and CUPS 1          -277         78,241     0            68,891
 small resampler       22         -923         173,683    9,907        223,145
 small input color     35         -1,166       195,085    15,809       265,722
@@ -1922,11 +1929,20 @@ small output color    6          -119         53,665     0            73,064
 
 Twelve of the thirteen large units meet the clock. Output colour misses
 by 5 ps on the high half of OCSC1's fixed-matrix sum, 27 bits with the low
-half's carry (``u_ocsc1.g_lane[1].u_matrix.low_sum_q`` into ``sum_q``). The
+half's carry (``u_ocsc1.g_lane[1].u_matrix.low_sum_q`` into ``sum_q``).
+The geometry engine keeps 3 ps, on the perspective lane's reciprocal
+product (``u_persp.g_lane[2].u_lane.recip_2`` into ``parts_v_3``), which
+the fill change did not touch. The front end's latest path is the doorbell
+count (``u_regs.ready_q`` into ``u_doorbell.count_q``), and its netlist
+figure is still ``pwrite`` into ``refused_q``. The table reader's cancel
+adds a path from ``pwrite`` into its reservation count
+(``u_reader.reserved_q``) at -87 ps in the netlist figure, because an
+abort stops a table burst in the cycle of its APB write. The write DMA's
+latest path is the gather's segment skid into ``open_next_q``. The
 input colour netlist figure is the fixed matrix's input register, which
 synthesis merges with the first register of its bypass delay and which then
 drives 122 loads before layout buffers it. The thirteen large units add up
-to 1,148,836 um2 and 1,220,385 flops.
+to 1,148,885 um2 and 1,220,463 flops.
 
 The earlier set follows. Every row below was measured on the RTL of commit ae49664, which has the
 strip path with every separable filter on it and the TNR frame formats. The
