@@ -102,10 +102,22 @@ routed netlists proved equal to the RTL          every run    8 of the 10 runs t
   large build (``make synth-large-tnr`` at 8c3593c, 137,704 um2, 90,239
   flops) and 6 ps at the small build's sizes (``make synth-small-tnr`` at
   53d8374).
-* The other ten large-build units were synthesized at 217dcba, whose RTL of
-  those units is the landed RTL (``make synth-large-<unit>``): all meet, the
-  resampler with 31 ps, unpack 30, geometry 30, front end 11, cache 3 and
-  the rest as in the design notes. At the small build's sizes unpack meets
+* The front end, geometry engine and write DMA meet the clock on their
+  current RTL (``make synth-large-<unit>`` at e7aca9b, 45b8124 and f01ea18):
+  the front end with 42 ps, the write DMA with 26 and the geometry engine
+  with 3 ps, on the perspective lane's reciprocal product, a path the fill
+  change did not touch (30 ps on earlier RTL). The table reader's cancel
+  adds a path from ``pwrite`` into the reader's reservation count at -87 ps
+  in the front end's netlist figure (whose worst path is still ``pwrite``
+  into ``refused_q`` at -184 ps), because an abort stops a table burst in
+  the cycle of its APB write. Computing both next counts and picking one
+  with the issue decision would shorten it. The write DMA's netlist figure
+  is -48 ps (-44 before), from the gather's burst queue into the order
+  queue.
+* The other seven large-build units were synthesized at 217dcba, whose RTL
+  of those units is the landed RTL (``make synth-large-<unit>``): all meet,
+  the resampler with 31 ps, unpack 30, cache 3 and the rest as in the
+  design notes. At the small build's sizes unpack meets
   with 1 ps and the resampler with 22 ps (173,683 um2, 223,145 flops). These
   runs, the colour runs and the TNR runs are separate calls on commits with
   the same RTL of each unit, not one ``make synth`` call.
@@ -465,6 +477,34 @@ Weaknesses found by reasoning or review
   and the start of a 10-tap pass, which waits for the ring.
 * ``tnr_output_color`` covers ``TnrSrcSel`` OCSC0, OETF and OCSC1 with the
   output colour stages on, with ARGB8 and A2R10G10B10 sources only.
+* The table loader ends a load when its beat FIFO shows no output
+  (``!fifo_out_valid``). In the large build that FIFO is RAM-backed and
+  shows a pushed beat three cycles later, so by reading the RTL a last beat
+  pushed into the empty FIFO could let the load, and the job start, come
+  before that beat's words are written. The checker's
+  ``a_tables_done_drained`` (the FIFO's count is zero when the load ends)
+  has never fired, so this is not confirmed. Ending on a zero count would
+  close it.
+* "Table loading" says that no table word is written after the cycle of
+  the error response or of the abort. The loader's cancel comes from the
+  registered response, so it may still write words for a few cycles after
+  the response reached the port. Tables are internal and a cancelled job
+  never uses them, so nothing at the ports shows it, and no test checks it.
+* The table-read bound of 16 cycles is checked at the top with ``arready``
+  always high. Up to four table ARs can wait behind one that ``arready``
+  holds (the reader's request register, the read DMA's client skid buffer
+  and its AR skid buffer), which the specification allows; that count is
+  from reading the RTL and is not measured.
+* Cases 5 and 6 of ``strip_fp16_untapped`` place specials under the taps of
+  lanes filled at the far edge of a downscale. On that geometry the fill
+  rule before and after its correction to pixel edges fills the same lanes,
+  so the case does not tell them apart; ``fill_edges`` and the geometry
+  unit tests do.
+* The write DMA unit test (``tb_afl_wr_dma``) changes the arbiter's weights
+  while traffic flows in some phases. On seeds other than 1, and on the
+  small build's sizes, ``afl_arb_wrr_chk`` then fails its share rule
+  (``a_share_limit``), on this RTL and on the RTL before the W order change
+  alike, so only the large build's seed 1 is a row.
 * After an abort or error, passes already issued (up to two tiles ahead) still
   read their sources before the job completes, which delays the next job by a
   few thousand cycles.
