@@ -275,13 +275,15 @@ module afl_fe_table_loader
     end
   end
 
-  // Busy until every table word is on the bus
+  // Busy until every table word is on the bus. The FIFO's count, not its
+  // output valid, says it is empty, because a RAM-backed FIFO shows a pushed
+  // beat at its output only a few cycles later.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
     end else if (start) begin
       busy_q <= 1'b1;
-    end else if (!walking_q && !cmd_valid_q && reader_idle && !fifo_out_valid && !beat_valid_q &&
+    end else if (!walking_q && !cmd_valid_q && reader_idle && fifo_count == '0 && !beat_valid_q &&
                  !push_valid) begin
       busy_q <= 1'b0;
     end
