@@ -477,14 +477,6 @@ Weaknesses found by reasoning or review
   and the start of a 10-tap pass, which waits for the ring.
 * ``tnr_output_color`` covers ``TnrSrcSel`` OCSC0, OETF and OCSC1 with the
   output colour stages on, with ARGB8 and A2R10G10B10 sources only.
-* The table loader ends a load when its beat FIFO shows no output
-  (``!fifo_out_valid``). In the large build that FIFO is RAM-backed and
-  shows a pushed beat three cycles later, so by reading the RTL a last beat
-  pushed into the empty FIFO could let the load, and the job start, come
-  before that beat's words are written. The checker's
-  ``a_tables_done_drained`` (the FIFO's count is zero when the load ends)
-  has never fired, so this is not confirmed. Ending on a zero count would
-  close it.
 * "Table loading" says that no table word is written after the cycle of
   the error response or of the abort. The loader's cancel comes from the
   registered response, so it may still write words for a few cycles after
