@@ -1897,7 +1897,7 @@ is much lower. It shows where layout repair has the most work, not whether
 the clock is met.
 
 The runs of the current RTL are in the table below. Each unit was run on a
-commit whose RTL of that unit is the current RTL: e7aca9b for the front end,
+commit whose RTL of that unit is the current RTL: 76b3609 for the front end,
 45b8124 for the geometry engine, f01ea18 for the write DMA, c337c1a for
 input colour, 9796bf3 for output colour, 8c3593c and 53d8374 for TNR, and
 217dcba for the rest. Each row is its own ``make synth-<build>-<unit>``
@@ -1907,7 +1907,7 @@ call, and the small build whole was not run on this RTL.
 ===== =============== ========== ============ ========== ============ =======
 build unit            slack (ps) netlist (ps) area (um2) of it macros flops
 ===== =============== ========== ============ ========== ============ =======
-large front end       42         -184         46,671     1,147        97,716
+large front end       71         -136         46,703     1,147        97,716
 large tile scheduler  0          23           1,934      0            2,503
 large geometry        3          -309         41,650     4,403        57,221
 large chroma windows  21         -60          2,132      0            3,013
@@ -1932,17 +1932,18 @@ by 5 ps on the high half of OCSC1's fixed-matrix sum, 27 bits with the low
 half's carry (``u_ocsc1.g_lane[1].u_matrix.low_sum_q`` into ``sum_q``).
 The geometry engine keeps 3 ps, on the perspective lane's reciprocal
 product (``u_persp.g_lane[2].u_lane.recip_2`` into ``parts_v_3``), which
-the fill change did not touch. The front end's latest path is the doorbell
-count (``u_regs.ready_q`` into ``u_doorbell.count_q``), and its netlist
-figure is still ``pwrite`` into ``refused_q``. The table reader's cancel
-adds a path from ``pwrite`` into its reservation count
-(``u_reader.reserved_q``) at -87 ps in the netlist figure, because an
-abort stops a table burst in the cycle of its APB write. The write DMA's
+the fill change did not touch. The front end's latest path is the
+check of the mesh regions (``u_check.slot1_q`` into
+``mesh_regions_bad2_q``), and its netlist figure is still ``pwrite`` into
+``refused_q``. The table reader's cancel adds a path from ``pwrite`` into
+its reservation count (``u_reader.reserved_q``), because an abort stops a
+table burst in the cycle of its APB write. It had -87 ps in the netlist
+figure of e7aca9b and +103 ps in that of 76b3609. The write DMA's
 latest path is the gather's segment skid into ``open_next_q``. The
 input colour netlist figure is the fixed matrix's input register, which
 synthesis merges with the first register of its bypass delay and which then
 drives 122 loads before layout buffers it. The thirteen large units add up
-to 1,148,885 um2 and 1,220,463 flops.
+to 1,148,917 um2 and 1,220,463 flops.
 
 The earlier set follows. Every row below was measured on the RTL of commit ae49664, which has the
 strip path with every separable filter on it and the TNR frame formats. The
@@ -2767,6 +2768,34 @@ The second run's routed netlist has no equivalence proof yet. With a limit of
 EQUIV_NAME=routed`` found no relation between the registers and ended
 without an answer after 1,169 s, without stages as hints and with no reset
 named.
+
+The write DMA, the geometry engine and the front end were laid out again
+on their current RTL (76b3609), each from a ``make synth-<build>-<unit>
+SYNTH_STAGES=1`` netlist, with ``make pnr-<build>-<unit> PNR_CORES=8``
+alone on the machine and the settings of the earlier rows. Each routed
+netlist was then proved equal to its RTL with ``make equiv-<build>-<unit>
+EQUIV_NETLIST=<its 6_final.v> EQUIV_NAME=routed EQUIV_THREADS=4``. All
+three met both corners at the first attempt.
+
+===============  =======  ======  ========  ======  ========  =======  ========  =======  ===  ======  =======  =======
+run              cells    macros  area um2  util %  WC setup  WC hold  BC setup  BC hold  DRC  routed  minutes  peak GB
+===============  =======  ======  ========  ======  ========  =======  ========  =======  ===  ======  =======  =======
+large/wr_dma     41,100   21      7,678     52      93.8      45.6     847.8     7.9      0    yes     0.9      0.8
+small/geom       135,860  0       20,566    50      142.2     52.4     871.8     16.5     0    yes     1.7      2.0
+small/frontend   374,858  3       52,220    52      133.5     40.1     621.5     17.3     0    yes     4.9      5.7
+===============  =======  ======  ========  ======  ========  =======  ========  =======  ===  ======  =======  =======
+
+=================  =======  =====================  =======  ======  ==========  ===========
+routed run         cells    flops, RTL to netlist  outputs  result  wall clock  peak memory
+=================  =======  =====================  =======  ======  ==========  ===========
+write DMA, large   41,100   8,475 to 8,429         364      proved  19 s        1.6 GB
+geometry, small    135,860  38,041 to 30,751       526      proved  213 s       4.8 GB
+front end, small   374,858  110,476 to 96,763      45,350   proved  68 s        4.7 GB
+=================  =======  =====================  =======  ======  ==========  ===========
+
+At the small build's sizes these netlists met the clock by the synthesis
+estimate with 57 ps (geometry) and 85 ps (front end), and the write DMA's
+with 26 ps.
 
 Verification
 ------------

@@ -64,9 +64,11 @@ coverage run time on 8 cores                     about 8 min  300 s (in the CI r
 600 MHz, unit by unit (synthesis estimate)       >= 0 ps      12 of 13 large units, output colour -5 ps;       ``make synth-<build>-<unit>`` (see below)
                                                               small build whole not run on this RTL
 layout at 1,666 ps, WC and BC, routed, no DRC    every run    the 10 runs made meet (TNR at the large build's  ``make pnr-large-<unit>``, ``make pnr-small-<unit>``
-                                                              sizes); unpack, input colour, resampler and
-                                                              the small build whole not laid out; output
-                                                              colour laid out on older RTL (see below)
+                                                              sizes, write DMA, geometry and front end on
+                                                              their current RTL); unpack, input colour,
+                                                              resampler and the small build whole not laid
+                                                              out; output colour laid out on older RTL (see
+                                                              below)
 routed netlists proved equal to the RTL          every run    8 of the 10 runs that met; output colour         ``make equiv-<build>-<unit>`` with ``EQUIV_NETLIST``
                                                               (first attempt's netlist) and the large TNR
                                                               gave no answer
@@ -103,17 +105,17 @@ routed netlists proved equal to the RTL          every run    8 of the 10 runs t
   flops) and 6 ps at the small build's sizes (``make synth-small-tnr`` at
   53d8374).
 * The front end, geometry engine and write DMA meet the clock on their
-  current RTL (``make synth-large-<unit>`` at e7aca9b, 45b8124 and f01ea18):
-  the front end with 42 ps, the write DMA with 26 and the geometry engine
-  with 3 ps, on the perspective lane's reciprocal product, a path the fill
-  change did not touch (30 ps on earlier RTL). The table reader's cancel
-  adds a path from ``pwrite`` into the reader's reservation count at -87 ps
-  in the front end's netlist figure (whose worst path is still ``pwrite``
-  into ``refused_q`` at -184 ps), because an abort stops a table burst in
-  the cycle of its APB write. Computing both next counts and picking one
-  with the issue decision would shorten it. The write DMA's netlist figure
-  is -48 ps (-44 before), from the gather's burst queue into the order
-  queue.
+  current RTL (``make synth-large-<unit>`` at 76b3609, 45b8124 and
+  f01ea18): the front end with 71 ps, the write DMA with 26 and the
+  geometry engine with 3 ps, on the perspective lane's reciprocal product,
+  a path the fill change did not touch (30 ps on earlier RTL). The table
+  reader's cancel adds a path from ``pwrite`` into the reader's reservation
+  count, because an abort stops a table burst in the cycle of its APB
+  write. It was -87 ps in the netlist figure of one run and +103 ps in the
+  next, whose worst path is still ``pwrite`` into ``refused_q`` (-136 ps).
+  Computing both next counts and picking one with the issue decision would
+  shorten it. The write DMA's netlist figure is -48 ps (-44 before), from
+  the gather's burst queue into the order queue.
 * The other seven large-build units were synthesized at 217dcba, whose RTL
   of those units is the landed RTL (``make synth-large-<unit>``): all meet,
   the resampler with 31 ps, unpack 30, cache 3 and the rest as in the
@@ -256,9 +258,11 @@ Layout
 ------
 
 ``make pnr`` does not pass. Ten runs meet both corners (TNR at the large
-build's sizes since this round), and four were not made. The output
-colour layout is of its RTL at ae49664; its RTL has changed since and it
-has not been laid out again.
+build's sizes), and four were not made. The write DMA, geometry and front
+end were laid out again on their current RTL (76b3609) and their routed
+netlists proved equal to it. The output colour layout is of its RTL at
+ae49664; its RTL has changed since and it has not been laid out again. The
+other routed units were laid out on netlists of ae49664 (TNR of 8c3593c).
 The runs are listed in the layout section of the design notes.
 
 * The TNR unit at the large build's sizes, with its edge registers, meets
