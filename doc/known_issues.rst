@@ -8,24 +8,25 @@ reported by ``make test`` and ``make regress`` but do not fail them.
 Failing tests
 -------------
 
-``tnr_perf_nv12`` fails: it gives 2.833 pixels per clock against 3.5,
+``tnr_perf_nv12`` fails: it gives 2.842 pixels per clock against 3.5,
 although at its 6.337 bytes read per pixel the read bus would allow 3.787.
 Its TNR frame, alpha and apron match the model.
 
 The rate rows of the strip-buffer path fail. Every separable polyphase
 pass now takes the strip path. The figures below and in the table are
-from ``make regress`` at 221c0aa, the current RTL. No attempt at these rates has
+from ``make regress`` at 76b3609, the current RTL. No attempt at these rates has
 been made since the second.
 
 * ``perf_strip_4layer`` (seeds 1 and 2, 5 and 10 taps): four layers with
-  filters on stay below 3.5 pixel-layers per clock at 1:1 (3.048 with 5
-  taps, 1.695 with 10). At 1.5x up both meet (3.774 and 3.508).
+  filters on stay below 3.5 pixel-layers per clock at 1:1 (3.051 with 5
+  taps, 1.695 with 10). At 1.5x up both meet (3.771 and 3.506).
 * ``perf_strip_transpose`` (seeds 1 and 2): transposed passes stay below
-  3.5 (1.992 and 2.870 with 5 taps, 1.422 and 2.556 with 10).
+  3.5 (1.988 and 2.873 with 5 taps, 1.422 and 2.563 with 10).
 * ``perf_strip_yuv`` (seed 1): four NV12 layers with 10-tap luma filters
   stay below 3.5.
-* ``perf_strip_down`` (seeds 1 and 2): downscales stay below 85 % of the
-  read-bus bound.
+* ``perf_strip_down`` (seeds 1 and 2): every 10-tap downscale and the
+  5-tap ones at 4:1 and at 2:1 in x stay below 85 % of the read-bus bound
+  (the 5-tap 2:1 reaches 85.5 %).
 
 Targets
 -------
@@ -33,30 +34,30 @@ Targets
 ================================================ ============ ================================================ ==========================================
 target                                           required     measured                                         make target
 ================================================ ============ ================================================ ==========================================
-four ARGB8 layers at 1:1, 512x256                >= 3.5       3.730 pixel-layers per clock                     ``make test`` (perf_4layer)
-four ARGB8 layers upscaled 1.5x with 5 taps      >= 3.5       3.797 pixel-layers per clock                     ``make test`` (perf_scale)
-four NV12 layers at 1:1 / 2x upscale, 2 taps     >= 3.5       3.783 / 3.928 pixel-layers per clock             ``make test`` (yuv_perf_4layer)
-four tone-mapped layers with their own curves    >= 3.5       3.536 pixel-layers per clock                     ``make regress`` (color_curves_4layer)
-one ARGB8 layer per line shape                   >= 3.5       3.551 or more with every shape                   ``make regress`` (perf_shapes)
+four ARGB8 layers at 1:1, 512x256                >= 3.5       3.738 pixel-layers per clock                     ``make test`` (perf_4layer)
+four ARGB8 layers upscaled 1.5x with 5 taps      >= 3.5       3.801 pixel-layers per clock                     ``make test`` (perf_scale)
+four NV12 layers at 1:1 / 2x upscale, 2 taps     >= 3.5       3.807 / 3.925 pixel-layers per clock             ``make test`` (yuv_perf_4layer)
+four tone-mapped layers with their own curves    >= 3.5       3.528 pixel-layers per clock                     ``make regress`` (color_curves_4layer)
+one ARGB8 layer per line shape                   >= 3.5       3.540 or more with every shape                   ``make regress`` (perf_shapes)
 accuracy, 10-bit codes within 1 / 2 codes        99.9 / 99.99 100.0000 % / 100.0000 % of 307,200 codes         ``make test`` (color_accuracy)
 geometry, positions within 1/64 pixel            99.9 %       100.000 % perspective, affine and mesh           ``make test`` (tb_afl_geom_warp)
-scale rate, 1:1 down to 2:1, any tap count       4 px/clk     5 taps at 2:1: 1.275; 10 taps: 2.689 at 1:1,     ``make test`` (perf_scale), ``make regress`` (perf_tap10)
-                                                              0.886 at 2:1
-scale rate at 4:1                                >= 2 px/clk  5 taps: 0.301; 10 taps: 0.269                    ``make test`` (perf_scale), ``make regress`` (perf_tap10)
-four ARGB8 layers, 5 taps, 1:1 / 1.5x up         >= 3.5       3.048 / 3.774 pixel-layers per clock with the    ``make regress`` (perf_strip_4layer)
+scale rate, 1:1 down to 2:1, any tap count       4 px/clk     5 taps at 2:1: 1.278; 10 taps: 2.574 at 1:1,     ``make test`` (perf_scale), ``make regress`` (perf_tap10)
+                                                              0.887 at 2:1
+scale rate at 4:1                                >= 2 px/clk  5 taps: 0.300; 10 taps: 0.268                    ``make test`` (perf_scale), ``make regress`` (perf_tap10)
+four ARGB8 layers, 5 taps, 1:1 / 1.5x up         >= 3.5       3.051 / 3.771 pixel-layers per clock with the    ``make regress`` (perf_strip_4layer)
                                                               windows at column 2 (see below)
-the same with 10 taps                            >= 3.5       1.695 / 3.508                                    ``make regress`` (perf_strip_4layer)
-the same transposed, 5 / 10 taps at 1:1          >= 3.5       1.992 / 1.422                                    ``make regress`` (perf_strip_transpose)
-the same transposed, 5 / 10 taps at 1.5x up      >= 3.5       2.870 / 2.556                                    ``make regress`` (perf_strip_transpose)
-four NV12 layers, 10 taps, 1:1 / 1.5x up         >= 3.5       2.614 / 3.427                                    ``make regress`` (perf_strip_yuv)
-one layer, 5 taps, 2:1 / 4:1 / 2:1 in x          >= 85 % of   1.272 / 0.301 / 2.309 pixels per clock against   ``make regress`` (perf_strip_down)
-                                                 the bound    1.500 / 0.375 / 3.000 (84.8 / 80.3 / 77.0 %)
-one layer, 10 taps, 2:1 / 4:1 / 2:1 in x         >= 85 % of   0.886 / 0.270 / 2.133, that is 59.1 / 72.0 /     ``make regress`` (perf_strip_down)
-                                                 the bound    71.1 % of the same bounds
+the same with 10 taps                            >= 3.5       1.695 / 3.506                                    ``make regress`` (perf_strip_4layer)
+the same transposed, 5 / 10 taps at 1:1          >= 3.5       1.988 / 1.422                                    ``make regress`` (perf_strip_transpose)
+the same transposed, 5 / 10 taps at 1.5x up      >= 3.5       2.873 / 2.563                                    ``make regress`` (perf_strip_transpose)
+four NV12 layers, 10 taps, 1:1 / 1.5x up         >= 3.5       2.626 / 3.430                                    ``make regress`` (perf_strip_yuv)
+one layer, 5 taps, 2:1 / 4:1 / 2:1 in x          >= 85 % of   1.283 / 0.300 / 2.332 pixels per clock against   ``make regress`` (perf_strip_down)
+                                                 the bound    1.500 / 0.375 / 3.000 (85.5 / 80.0 / 77.7 %)
+one layer, 10 taps, 2:1 / 4:1 / 2:1 in x         >= 85 % of   0.874 / 0.271 / 2.061, that is 58.3 / 72.3 /     ``make regress`` (perf_strip_down)
+                                                 the bound    68.7 % of the same bounds
 tag-stage stall share of those downscales        reported     5 taps: 0.0 / 0.0 / 0.0 %; 10 taps: 2.2 /        ``make regress`` (perf_strip_down, at e7b2b8b)
                                                               0.0 / 10.4 %
-TNR at 1:1, keeping up with the drain            4 px/clk     3.591 in its unit testbench, 2.042 at the top     ``make regress`` (tb_afl_tnr, tnr_perf)
-TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.753 in its unit testbench, 2.833 at the top     ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
+TNR at 1:1, keeping up with the drain            4 px/clk     3.591 in its unit testbench, 2.053 at the top     ``make regress`` (tb_afl_tnr, tnr_perf)
+TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.753 in its unit testbench, 2.842 at the top     ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
 lines of the shipped RTL, each build             >= 90 %      large 97.3 %, small 97.6 %, see below            ``make coverage``
 branches of the shipped RTL, each build          >= 90 %      large 94.8 %, small 95.2 %, see below            ``make coverage``
 cover point bins hit or listed                   every bin    249 of 249 hit (see below)                       ``make coverage``
@@ -725,15 +726,11 @@ Weaknesses found by reasoning or review
   ``make mutants`` 83 s, ``make formal`` 43 s). A run with two jobs has not
   been measured; ``dv/ci_budget.py`` gives 3,076 s for it from the recorded
   row times, which predate this run's faster ``make test``.
-* ``make regress`` at 221c0aa (the landed RTL) ran 365 rows: 357 passed
+* ``make regress`` at 76b3609 (the landed RTL) ran 374 rows: 366 passed
   and the eight known-failing rate rows failed as known, and the mutant
-  proofs of M39, M47 and M55 were proved equivalent, in 2,057 s of wall
+  proofs of M39, M47 and M55 were proved equivalent, in 1,811 s of wall
   clock with 8 jobs on an otherwise idle machine. The commits after it
-  change the colour unit testbenches, the input colour checker (a bound
-  assertion, not synthesized) and documents. The strengthened unit rows and
-  ``tb_afl_in_color`` passed on their own, and ``color_accuracy``,
-  ``color_random``, ``back_to_back`` and ``blit_layers`` passed with the new
-  assertion before ``.ci/run`` ran every CI row with it.
+  change documents, the test plan and the coverage rows.
 * To fit CI's time these rows run only in ``make regress``, each feature
   keeping a CI row (``dv/tests/README.rst``): the known-failing rate rows,
   ``perf_warp``, ``perf_warp_yuv``, ``perf_tap10``, ``perf_scale_narrow``,
