@@ -497,11 +497,7 @@ Weaknesses found by reasoning or review
   rule before and after its correction to pixel edges fills the same lanes,
   so the case does not tell them apart; ``fill_edges`` and the geometry
   unit tests do.
-* The write DMA unit test (``tb_afl_wr_dma``) changes the arbiter's weights
-  while traffic flows in some phases. On seeds other than 1, and on the
-  small build's sizes, ``afl_arb_wrr_chk`` then fails its share rule
-  (``a_share_limit``), on this RTL and on the RTL before the W order change
-  alike, so only the large build's seed 1 is a row.
+
 * After an abort or error, passes already issued (up to two tiles ahead) still
   read their sources before the job completes, which delays the next job by a
   few thousand cycles.

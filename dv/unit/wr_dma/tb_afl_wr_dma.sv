@@ -421,6 +421,10 @@ module tb_afl_wr_dma;
     zero_rate = $urandom_range(0, 10);
     jump_rate = $urandom_range(0, 40);
     one_beat = 1'b0;
+  endtask
+
+  // The weights are job settings, so they change only while the DMA is idle
+  task automatic weights_random();
     cfg.cfg.out.weight.out = 3'($urandom());
     cfg.cfg.out.weight.tnr = 3'($urandom());
     cfg.cfg.out.weight.alpha = 3'($urandom());
@@ -439,14 +443,7 @@ module tb_afl_wr_dma;
 
   // Traffic for the one-beat and full-rate cases
   task automatic knobs_stream(input bit single, input int aw_rate, input int w_rate);
-    logic [2:0] weights[3];
-    weights[0] = cfg.cfg.out.weight.out;
-    weights[1] = cfg.cfg.out.weight.tnr;
-    weights[2] = cfg.cfg.out.weight.alpha;
     knobs_random();
-    cfg.cfg.out.weight.out = weights[0];
-    cfg.cfg.out.weight.tnr = weights[1];
-    cfg.cfg.out.weight.alpha = weights[2];
     one_beat = single;
     aw_ready_rate = aw_rate;
     w_ready_rate = w_rate;
@@ -508,6 +505,7 @@ module tb_afl_wr_dma;
     cfg.stop = 1'b0;
     cfg.surface_id = '0;
     knobs_random();
+    weights_random();
     seg_rate = 0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -516,6 +514,10 @@ module tb_afl_wr_dma;
 
     // Random segment streams
     for (int phase = 0; phase < 16; phase++) begin
+      if (phase % 4 == 0) begin
+        drain();
+        weights_random();
+      end
       knobs_random();
       run(1500);
     end
@@ -535,6 +537,7 @@ module tb_afl_wr_dma;
 
     // Drop mode
     stop_seen = 1'b1;
+    weights_random();
     knobs_random();
     fence_rate = 10;
     run(300);
