@@ -58,10 +58,10 @@ tag-stage stall share of those downscales        reported     5 taps: 0.0 / 0.0 
                                                               0.0 / 10.4 %
 TNR at 1:1, keeping up with the drain            4 px/clk     3.591 in its unit testbench, 2.053 at the top     ``make regress`` (tb_afl_tnr, tnr_perf)
 TNR, NV12 source and TNR frame, 512x256 at 1:1   >= 3.5       3.753 in its unit testbench, 2.842 at the top     ``make regress`` (tb_afl_tnr, tnr_perf_nv12)
-lines of the shipped RTL, each build             >= 90 %      large 97.3 %, small 97.6 %, see below            ``make coverage``
-branches of the shipped RTL, each build          >= 90 %      large 94.8 %, small 95.2 %, see below            ``make coverage``
+lines of the shipped RTL, each build             >= 90 %      large 97.5 %, small 97.9 %, see below            ``make coverage``
+branches of the shipped RTL, each build          >= 90 %      large 95.1 %, small 95.5 %, see below            ``make coverage``
 cover point bins hit or listed                   every bin    249 of 249 hit (see below)                       ``make coverage``
-coverage run time on 8 cores                     about 8 min  300 s (in the CI run of 2f16687)                 ``make coverage``
+coverage run time on 8 cores                     about 8 min  283 s (in the CI run of c780fdc)                 ``make coverage``
 600 MHz, unit by unit (synthesis estimate)       >= 0 ps      12 of 13 large units, output colour -5 ps;       ``make synth-<build>-<unit>`` (see below)
                                                               small build whole not run on this RTL
 layout at 1,666 ps, WC and BC, routed, no DRC    every run    the 10 runs made meet (TNR at the large build's  ``make pnr-large-<unit>``, ``make pnr-small-<unit>``
@@ -716,12 +716,14 @@ Weaknesses found by reasoning or review
   coefficients past the window while the stage passes tap 0 through. M50
   still survives with the assertion, because its fault is inside the stage
   and the assertion watches the plans that enter it.
-* CI time: ``.ci/run`` from a fresh clone of 2f16687 with an empty HOME on
-  8 cores, with nothing else running, passed in 943 s of wall clock (test
-  command 932 s: ``make test`` 467 s, ``make coverage`` 300 s,
-  ``make mutants`` 83 s, ``make formal`` 43 s). A run with two jobs has not
-  been measured; ``dv/ci_budget.py`` gives 3,076 s for it from the recorded
-  row times, which predate this run's faster ``make test``.
+* CI time: ``.ci/run`` from a fresh clone of c780fdc with an empty HOME on
+  8 cores, with nothing else running, passed with a test command of 855 s
+  (``make test`` 436 s, ``make coverage`` 283 s, ``make mutants`` 77 s,
+  ``make formal`` 34 s). A run with two jobs has not been measured;
+  ``dv/ci_budget.py`` gives 3,071 s for it from the recorded row times.
+  In that run the geometry engine of the small build stayed at 88.0 % of
+  its branches, as before, and every other unit of both builds was at
+  90 % or more.
 * ``make regress`` at 76b3609 (the landed RTL) ran 374 rows: 366 passed
   and the eight known-failing rate rows failed as known, and the mutant
   proofs of M39, M47 and M55 were proved equivalent, in 1,811 s of wall
