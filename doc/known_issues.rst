@@ -721,9 +721,8 @@ Weaknesses found by reasoning or review
   (``make test`` 436 s, ``make coverage`` 283 s, ``make mutants`` 77 s,
   ``make formal`` 34 s). A run with two jobs has not been measured;
   ``dv/ci_budget.py`` gives 3,071 s for it from the recorded row times.
-  In that run the geometry engine of the small build stayed at 88.0 % of
-  its branches, as before, and every other unit of both builds was at
-  90 % or more.
+  In that run the small build's geometry engine was at 88.0 % of its
+  branches, and every other unit of both builds at 90 % or more.
 * ``make regress`` at 76b3609 (the landed RTL) ran 374 rows: 366 passed
   and the eight known-failing rate rows failed as known, and the mutant
   proofs of M39, M47 and M55 were proved equivalent, in 1,811 s of wall
