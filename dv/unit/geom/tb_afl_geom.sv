@@ -699,6 +699,17 @@ module tb_afl_geom;
     item_s.ready = $urandom_range(0, 99) < out_rate;
   end
 
+  // One pass through the input handshake
+  task automatic send_pass(input afl_pass_t pass);
+    pass_s.valid = 1'b1;
+    pass_s.data  = pass;
+    @(posedge clk);
+    while (!pass_s.ready) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+  endtask
+
   // Pass driver
   task automatic run_job(output int cycles, output int outputs);
     int start_items;
@@ -719,13 +730,7 @@ module tb_afl_geom;
         pass_s.valid = 1'b0;
         @(negedge clk);
       end
-      pass_s.valid = 1'b1;
-      pass_s.data  = pass;
-      @(posedge clk);
-      while (!pass_s.ready) begin
-        @(posedge clk);
-      end
-      @(negedge clk);
+      send_pass(pass);
     end
     pass_s.valid = 1'b0;
     while (!all_seen()) begin
@@ -748,13 +753,7 @@ module tb_afl_geom;
     unchecked = 1'b1;
     @(negedge clk);
     for (int count = 0; count < passes; count++) begin
-      pass_s.valid = 1'b1;
-      pass_s.data  = random_pass();
-      @(posedge clk);
-      while (!pass_s.ready) begin
-        @(posedge clk);
-      end
-      @(negedge clk);
+      send_pass(random_pass());
     end
     pass_s.valid = 1'b0;
     repeat (wait_cycles) @(negedge clk);
@@ -809,11 +808,7 @@ module tb_afl_geom;
         model_pass(pass);
         strip = strip_pass(pass);
         quads += TILE_W / PPC * TILE_H;
-        pass_s.valid = 1'b1;
-        pass_s.data  = pass;
-        @(posedge clk);
-        while (!pass_s.ready) @(posedge clk);
-        @(negedge clk);
+        send_pass(pass);
       end
     end
     pass_s.valid = 1'b0;
@@ -883,11 +878,7 @@ module tb_afl_geom;
         pass.first = 1'b1;
         pass.last = 1'b1;
         model_pass(pass);
-        pass_s.valid = 1'b1;
-        pass_s.data  = pass;
-        @(posedge clk);
-        while (!pass_s.ready) @(posedge clk);
-        @(negedge clk);
+        send_pass(pass);
       end
     end
     pass_s.valid = 1'b0;
