@@ -3,8 +3,9 @@
 // Each input is split into an unsigned lower and a signed upper half and each
 // coefficient likewise, so that a product is four partial products of at most
 // 14 x 16 bits. The twelve partial products of a row, the offset and the
-// rounding half are summed exactly in carry-save form, and the final add runs
-// in two halves with the carry registered between them. The sum is rounded
+// rounding half are summed exactly in carry-save form. The final add runs in
+// two halves: the low half and both possible high halves (carry in 0 and 1)
+// are added side by side, and the low half's carry then picks one. The sum is rounded
 // half up at 2^-16 and saturated to the component width. A bypassed item
 // leaves with its input, after the same latency.
 module afl_mat34_fixed #(
@@ -169,31 +170,31 @@ module afl_mat34_fixed #(
     end
   end
 
-  // Stage 4: low half of the sum, the high halves held
+  // Stage 4: low half of the sum, and the high half for either carry
   logic [2:0][LowW:0] low_sum_q;
   logic [2:0][HighW-1:0] high_sum_q;
-  logic [2:0][HighW-1:0] high_carry_q;
+  logic [2:0][HighW-1:0] high_sum_carry_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
       for (int row = 0; row < 3; row++) begin
         low_sum_q[row] <= (LowW + 1)'(save_sum_q[row][LowW-1:0]) +
             (LowW + 1)'(save_carry_q[row][LowW-1:0]);
-        high_sum_q[row] <= save_sum_q[row][SumW-1:LowW];
-        high_carry_q[row] <= save_carry_q[row][SumW-1:LowW];
+        high_sum_q[row] <= save_sum_q[row][SumW-1:LowW] + save_carry_q[row][SumW-1:LowW];
+        high_sum_carry_q[row] <= save_sum_q[row][SumW-1:LowW] +
+            save_carry_q[row][SumW-1:LowW] + HighW'(1);
       end
     end
   end
 
-  // Stage 5: high half with the low half's carry
+  // Stage 5: the high half that the low half's carry picks
   logic signed [SumW-1:0] sum_q[3];
 
   always_ff @(posedge clk) begin
     if (en) begin
       for (int row = 0; row < 3; row++) begin
         sum_q[row][LowW-1:0] <= low_sum_q[row][LowW-1:0];
-        sum_q[row][SumW-1:LowW] <= high_sum_q[row] + high_carry_q[row] +
-            HighW'(low_sum_q[row][LowW]);
+        sum_q[row][SumW-1:LowW] <= low_sum_q[row][LowW] ? high_sum_carry_q[row] : high_sum_q[row];
       end
     end
   end
