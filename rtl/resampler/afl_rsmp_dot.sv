@@ -1,6 +1,8 @@
-// Exact sum of coefficient times aligned tap over one row of taps. The
-// products are reduced to two rows by carry-save adders, which have no carry
-// chain, and the last add is split in halves over two stages with the low
+// Exact sum of coefficient times aligned tap over one row of taps. Each
+// product is formed as two partial products, one for each half of the
+// coefficient, so that no stage holds a whole multiplier. The partial products
+// are reduced to two rows by carry-save adders, which have no carry chain,
+// and the last add is split in halves over two stages with the low
 // half's carry registered between them. All arithmetic is modulo 2^SUM_W, as
 // a tree of two-input adds would be.
 module afl_rsmp_dot
@@ -26,6 +28,9 @@ module afl_rsmp_dot
   localparam int unsigned PadStages = Levels - 3;
   localparam int unsigned LowW = SUM_W / 2 + 1;
   localparam int unsigned HighW = SUM_W - LowW;
+  localparam int unsigned CoefLowW = TAP_COEF_W / 2;
+  localparam int unsigned CoefHighW = TAP_COEF_W - CoefLowW;
+  localparam int unsigned Rows = 2 * TAPS;
 
   function automatic int unsigned saved_rows(input int unsigned rows);
     return 2 * (rows / 3) + rows % 3;
@@ -52,7 +57,7 @@ module afl_rsmp_dot
     return count;
   endfunction
 
-  localparam int unsigned SaveLevels = save_levels(TAPS);
+  localparam int unsigned SaveLevels = save_levels(Rows);
 
   if (TAPS < 5) begin : g_taps_check
     $error("afl_rsmp_dot needs at least five taps to keep its latency");
@@ -74,20 +79,26 @@ module afl_rsmp_dot
     end
   end
 
-  // Multiply
-  sum_t product_q[TAPS];
+  // Partial products: the low half of the coefficient unsigned, the high
+  // half signed and weighted by 2^CoefLowW
+  sum_t product_q[Rows];
 
   always_ff @(posedge clk) begin
     if (enable) begin
       for (int k = 0; k < TAPS; k++) begin
-        product_q[k] <= SUM_W'(aligned_q[k]) * SUM_W'(coef_q[k]);
+        logic signed [CoefLowW:0] coef_low;
+        logic signed [CoefHighW-1:0] coef_high;
+        coef_low = {1'b0, coef_q[k][CoefLowW-1:0]};
+        coef_high = coef_q[k][TAP_COEF_W-1:CoefLowW];
+        product_q[2*k] <= sum_t'(aligned_q[k]) * sum_t'(coef_low);
+        product_q[2*k+1] <= (sum_t'(aligned_q[k]) * sum_t'(coef_high)) <<< CoefLowW;
       end
     end
   end
 
   // Carry-save reduction to two rows
   for (genvar level = 0; level < SaveLevels; level++) begin : g_save
-    localparam int unsigned Inputs = rows_at(TAPS, level);
+    localparam int unsigned Inputs = rows_at(Rows, level);
     localparam int unsigned Groups = Inputs / 3;
     localparam int unsigned Outputs = saved_rows(Inputs);
     sum_t operand[ Inputs];
