@@ -117,7 +117,11 @@ SYNTH_KEEP = $(if $(filter in_color top,$*),afl_ram_nr1w)
 # prove each multiplier alone and take it as a black box in the unit's proof
 SYNTH_KEEP_IN_PLACE = afl_mul
 SYNTH_UNITS ?= frontend sched geom planes cache rd_dma unpack resampler in_color blender tnr out_color wr_dma
-SYNTH_RUNS ?= $(addprefix large-,$(SYNTH_UNITS)) small-top
+PNR_LARGE_UNITS ?= sched planes rd_dma wr_dma tnr
+PNR_SMALL_UNITS ?= $(filter-out $(PNR_LARGE_UNITS),$(SYNTH_UNITS))
+# Every unit at the large build's sizes, the units that layout takes at the
+# small build's sizes (see below), and the small build whole
+SYNTH_RUNS ?= $(addprefix large-,$(SYNTH_UNITS)) $(addprefix small-,$(PNR_SMALL_UNITS)) small-top
 
 synth_build = $(word 2,$(subst -, ,$@))
 synth_top = $(if $(filter top,$*),afl_vpp_top,afl_syn_$*)
@@ -127,35 +131,50 @@ synth: $(addprefix synth-,$(SYNTH_RUNS))
 	@$(PYTHON) syn/report.py $(addprefix build/synth/,$(subst -,/,$(SYNTH_RUNS))) \
 	  > build/synth/report.rst; status=$$?; cat build/synth/report.rst; exit $$status
 
-synth-large-% synth-small-%: | build
+# One rule per build: a pattern rule with two targets would count one recipe
+# as making both, so make synth would skip the small run of a unit after its
+# large one
+synth-large-%: | build
 	$(call synth_run,$(synth_top),build/synth/$(synth_build)/$*,$(synth_sources))
 
-# Layout of synthesized netlists on ASAP7 at the worst and best corners. Units
-# of the large build past 40,000 cells are laid out at the small build's sizes
-# (synth-small-<unit> first), except TNR, which the small build lacks, so that
-# synthesis at its sizes removes most of the unit. PNR_NETLISTS names the
-# folder of synthesis runs
+synth-small-%: | build
+	$(call synth_run,$(synth_top),build/synth/$(synth_build)/$*,$(synth_sources))
+
+# Layout of synthesized netlists on ASAP7 at the worst and best corners, unit
+# by unit, after make synth. Units of the large build past 40,000 cells are
+# laid out at the small build's sizes, except TNR, which the small build
+# lacks, so that synthesis at its sizes removes most of the unit. The small
+# build whole (3.7 million cells) is past what this flow lays out in 24 GB,
+# so its units stand for it. PNR_NETLISTS names the folder of synthesis runs.
+# The runs go one at a time, each on every core, the largest first
 PNR_NETLISTS ?= build/synth
-PNR_LARGE_UNITS ?= sched planes rd_dma wr_dma tnr
-PNR_SMALL_UNITS ?= $(filter-out $(PNR_LARGE_UNITS),$(SYNTH_UNITS))
-PNR_RUNS ?= $(addprefix large-,$(PNR_LARGE_UNITS)) $(addprefix small-,$(PNR_SMALL_UNITS)) small-top
+PNR_RUNS ?= small-in_color small-resampler large-tnr small-unpack small-cache small-frontend \
+  small-out_color small-geom small-blender large-wr_dma large-planes large-rd_dma large-sched
 
 # Every run is tried, and the report then covers them all, failed ones included
 .PHONY: pnr
+pnr_missing = $(filter-out $(foreach run,$(PNR_RUNS),$(lastword $(subst -, ,$(run)))),$(SYNTH_UNITS))
 pnr: | build
+	@$(if $(pnr_missing),echo "pnr: no layout run for $(pnr_missing)"; exit 1)
 	@mkdir -p build/pnr
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS)); runs=$$?; \
 	  $(PYTHON) pnr/report.py $(addprefix build/pnr/,$(subst -,/,$(PNR_RUNS))) > build/pnr/report.rst; \
 	  status=$$?; cat build/pnr/report.rst; [ $$runs -eq 0 ] && [ $$status -eq 0 ]
 
-pnr-large-% pnr-small-%: | build
+pnr-large-%: | build
+	$(call pnr_run,$(synth_top),build/pnr/$(synth_build)/$*,$(PNR_NETLISTS)/$(synth_build)/$*/netlist.v)
+
+pnr-small-%: | build
 	$(call pnr_run,$(synth_top),build/pnr/$(synth_build)/$*,$(PNR_NETLISTS)/$(synth_build)/$*/netlist.v)
 
 # Equivalence of a synthesis run's netlist with its RTL, after make synth-BUILD-UNIT
 # with SYNTH_STAGES=1. EQUIV_NETLIST names another netlist of the same unit (a routed
 # one, say) and EQUIV_NAME a suffix of its run folder
 EQUIV_NAME ?=
-equiv-large-% equiv-small-%: | build
+equiv-large-%: | build
+	$(call equiv_run,$(synth_top),build/synth/$(synth_build)/$*,$(synth_sources),build/equiv/$(synth_build)/$*$(EQUIV_NAME:%=-%))
+
+equiv-small-%: | build
 	$(call equiv_run,$(synth_top),build/synth/$(synth_build)/$*,$(synth_sources),build/equiv/$(synth_build)/$*$(EQUIV_NAME:%=-%))
 
 # Gate-level runs of the small build's netlist in the top-level testbench, with the
