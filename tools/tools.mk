@@ -36,7 +36,8 @@ tools-check:
 # the netlist, the log and summary.txt for the report, and with SYNTH_STAGES=1 the
 # inner stages for the equivalence checker in stages/
 SYNTH_CMD ?= gatesyn tools/synth.tcl
-SYNTH_THREADS ?= 2
+# make synth and make pnr run one job at a time, so each takes every core
+SYNTH_THREADS ?= $(CORES)
 SYNTH_STAGES ?=
 define synth_run
 	@mkdir -p $(2)
@@ -55,7 +56,7 @@ endef
 # the flow would otherwise start again from synthesis on every call. wall.txt
 # keeps the wall clock of the call that wrote the final report.
 PNR_EXE ?= $(shell command -v laypnr)
-PNR_CORES ?= 2
+PNR_CORES ?= $(CORES)
 pnr_results = $(abspath $(2))/results/asap7/$(1)/base
 pnr_reports = $(abspath $(2))/reports/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
