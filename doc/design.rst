@@ -953,8 +953,8 @@ buffer's ready. Each stage (``afl_in_color_stage``) holds the quad's record
 and values beside its arithmetic and, at its last register, takes either the
 computed color or the values that came in, so a bypassed stage costs no
 extra logic in the arithmetic and every stage has one latency. The chain is
-166 clocks deep. Delays of 13 clocks and more (EOTF, PQ, tone map and
-inverse PQ) wait in RAM delay buffers (``afl_delay_ram``), where every clock
+168 clocks deep. Delays of ``LUT_LATENCY`` clocks and more (EOTF, PQ, tone
+map and inverse PQ) wait in RAM delay buffers (``afl_delay_ram``), where every clock
 enable writes one row and reads the row written a fixed number of enables
 earlier. Each buffer is two RAMs side by side with their own pointer
 registers, so a pointer drives the address pins of half the macros. The shorter ones are flop chains. Behind the domain change alpha is
@@ -1029,7 +1029,7 @@ in two 22-bit halves. The second of these stages also places the product in a
 94-bit accumulator in units of 2^-60, which holds every value that can reach
 it exactly (curve results are multiples of 2^-44 and below 2^16). A negative
 term is placed inverted and its +1 joins the carry-save sum of the next
-stage. The carry-save sum is then added in four segments of at most 26 bits,
+stage. The carry-save sum is then added in five segments of at most 21 bits,
 one per stage, with the carry registered between them. Beside it the same
 segments add the inverted sum and carry words plus two, which gives the
 negated sum without a wide negate, and the stage after the last segment
@@ -1041,7 +1041,7 @@ and shifts the magnitude left by a multiple of 16, and the one after shifts
 by the rest. A single rounding to FP32 or FP16 follows. The FP32 overflow
 test is made on the value before its rounding increment (either the value
 reaches 65520 or it is one below and rounds up), so the compare runs beside
-the increment. It takes 12 clocks. Before these rules, synthesis placed a
+the increment. It takes 13 clocks. Before these rules, synthesis placed a
 54-bit and a 94-bit add, and later the 101-bit negate, on the worst paths of
 the colour units.
 

@@ -31,8 +31,8 @@ module afl_in_color (
   localparam int unsigned SlotIndexW = $clog2(NUM_SLOTS);
   localparam int unsigned Segments = 10;
   localparam int unsigned SetLead = 6;  // LUT lane clocks from input to RAM address
-  // Stages at least this long wait in RAM delay buffers
-  localparam int unsigned RamLatency = 13;
+  // The LUT and tone map stages wait in RAM delay buffers, the matrices in flops
+  localparam int unsigned RamLatency = LUT_LATENCY;
 
   typedef enum int unsigned {
     SEG_YUV      = 0,

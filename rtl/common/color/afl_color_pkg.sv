@@ -47,7 +47,7 @@ package afl_color_pkg;
 
   localparam int unsigned LUT_LATENCY = 19;
   localparam int unsigned MAT_FIXED_LATENCY = 6;
-  localparam int unsigned MAT_FLOAT_LATENCY = 12;
+  localparam int unsigned MAT_FLOAT_LATENCY = 13;
   localparam int unsigned TONE_LATENCY = 50;
 
   // Header word of a curve to the header record, bases as running sums

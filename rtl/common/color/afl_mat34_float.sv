@@ -4,7 +4,7 @@
 // from four registered partial products and placed exactly in a 94-bit
 // accumulator in units of 2^-60, which holds any input that is a multiple of
 // 2^-44 and below 2^16 (all curve, FP16 and code values in the pipeline). The
-// accumulator is summed in four segments, the sum and its negation side by
+// accumulator is summed in five segments, the sum and its negation side by
 // side, and the magnitude is normalized by a segment search and a coarse and
 // a fine shift, then rounded to nearest even, to FP32 or to FP16. NaN and
 // infinite inputs are resolved on the side and override the result in the
@@ -40,7 +40,7 @@ module afl_mat34_float #(
   localparam int unsigned Latency = MAT_FLOAT_LATENCY;
   localparam logic [30:0] Fp32Overflow = 31'h477F_F000;  // 65520
 
-  if (Latency != 12) begin : g_latency_check
+  if (Latency != 13) begin : g_latency_check
     $error("afl_mat34_float: MAT_FLOAT_LATENCY must match the stages below");
   end
 
@@ -258,10 +258,10 @@ module afl_mat34_float #(
     end
   end
 
-  // Stages 5 to 8: carry-save sum, then its final add in four segments, one
+  // Stages 5 to 9: carry-save sum, then its final add in five segments, one
   // per stage. The negation is summed beside it as the inverted carry-save
   // pair plus two, so its segments carry up to two into the next.
-  localparam int unsigned Parts = 4;
+  localparam int unsigned Parts = 5;
   localparam int unsigned PartW = (AccW + Parts - 1) / Parts;
   localparam int unsigned TopLsb = (Parts - 1) * PartW;
   localparam int unsigned TopW = AccW - TopLsb;
@@ -345,7 +345,7 @@ module afl_mat34_float #(
     end
   end
 
-  // Stage 9: magnitude, and the leading one of each segment
+  // Stage 10: magnitude, and the leading one of each segment
   function automatic logic [LeadW-1:0] highest_one(input logic [PartW-1:0] segment);
     logic [LeadW-1:0] position;
     position = '0;
@@ -383,7 +383,7 @@ module afl_mat34_float #(
     end
   end
 
-  // Stage 10: leading one and the coarse shift, in steps of 16. The FP16
+  // Stage 11: leading one and the coarse shift, in steps of 16. The FP16
   // subnormal fields are taken here from the magnitude.
   localparam int unsigned FineW = 4;
   localparam int unsigned SubnormalW = 11;
@@ -391,7 +391,7 @@ module afl_mat34_float #(
   logic [2:0][AccW-1:0] coarse_q;
   logic [2:0][FineW-1:0] fine_q;
   logic [2:0][LeadW-1:0] lead_q;
-  logic [2:0] negative_q10;
+  logic [2:0] negative_q11;
   logic [2:0] zero_q;
   logic [2:0][SubnormalW-1:0] subnormal_q;
   logic [2:0] subnormal_sticky_q;
@@ -415,19 +415,19 @@ module afl_mat34_float #(
         subnormal_q[row] <= magnitude_q[row][FracBits-15-:SubnormalW];
         subnormal_sticky_q[row] <= magnitude_q[row][FracBits-26:0] != '0;
       end
-      negative_q10 <= negative_q;
+      negative_q11 <= negative_q;
     end
   end
 
-  // Stage 11: fine shift, and the exponents
+  // Stage 12: fine shift, and the exponents
   logic [2:0][AccW-1:0] normal_q;
-  logic [2:0][LeadW-1:0] lead_q11;
+  logic [2:0][LeadW-1:0] lead_q12;
   logic [2:0][7:0] exponent_q;
   logic [2:0][4:0] half_exponent_q;
-  logic [2:0] negative_q11;
-  logic [2:0] zero_q11;
-  logic [2:0][SubnormalW-1:0] subnormal_q11;
-  logic [2:0] subnormal_sticky_q11;
+  logic [2:0] negative_q12;
+  logic [2:0] zero_q12;
+  logic [2:0][SubnormalW-1:0] subnormal_q12;
+  logic [2:0] subnormal_sticky_q12;
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -436,15 +436,15 @@ module afl_mat34_float #(
         exponent_q[row] <= 8'(lead_q[row]) + 8'(127 - FracBits);
         half_exponent_q[row] <= 5'(lead_q[row] - LeadW'(FracBits - 15));
       end
-      lead_q11 <= lead_q;
-      negative_q11 <= negative_q10;
-      zero_q11 <= zero_q;
-      subnormal_q11 <= subnormal_q;
-      subnormal_sticky_q11 <= subnormal_sticky_q;
+      lead_q12 <= lead_q;
+      negative_q12 <= negative_q11;
+      zero_q12 <= zero_q;
+      subnormal_q12 <= subnormal_q;
+      subnormal_sticky_q12 <= subnormal_sticky_q;
     end
   end
 
-  // Stage 12: round and pack. FP32 overflow is tested on the value before
+  // Stage 13: round and pack. FP32 overflow is tested on the value before
   // its rounding increment, so the compare runs beside the increment.
   logic [2:0][31:0] rounded;
 
@@ -461,20 +461,20 @@ module afl_mat34_float #(
       overflow = 1'b0;
       rounded[row] = '0;
       if (OUT_FP16) begin
-        if (lead_q11[row] >= LeadW'(FracBits + 16)) begin
+        if (lead_q12[row] >= LeadW'(FracBits + 16)) begin
           magnitude = 31'h7C00;
-        end else if (lead_q11[row] >= LeadW'(FracBits - 14)) begin
+        end else if (lead_q12[row] >= LeadW'(FracBits - 14)) begin
           round_bit = normal_q[row][AccW-12];
           sticky = normal_q[row][AccW-13:0] != '0;
           magnitude = 31'({half_exponent_q[row], normal_q[row][AccW-2-:10]});
           magnitude = magnitude + 31'(round_bit && (sticky || magnitude[0]));
         end else begin
-          round_bit = subnormal_q11[row][0];
-          sticky = subnormal_sticky_q11[row];
-          magnitude = 31'(subnormal_q11[row][SubnormalW-1:1]);
+          round_bit = subnormal_q12[row][0];
+          sticky = subnormal_sticky_q12[row];
+          magnitude = 31'(subnormal_q12[row][SubnormalW-1:1]);
           magnitude = magnitude + 31'(round_bit && (sticky || magnitude[0]));
         end
-        rounded[row] = {16'd0, negative_q11[row] && !zero_q11[row], magnitude[14:0]};
+        rounded[row] = {16'd0, negative_q12[row] && !zero_q12[row], magnitude[14:0]};
       end else begin
         round_bit = normal_q[row][AccW-25];
         sticky = normal_q[row][AccW-26:0] != '0;
@@ -485,10 +485,10 @@ module afl_mat34_float #(
         if (overflow) begin
           magnitude = FP32_POS_INF[30:0];
         end
-        if (zero_q11[row]) begin
+        if (zero_q12[row]) begin
           magnitude = '0;
         end
-        rounded[row] = {negative_q11[row] && !zero_q11[row], magnitude};
+        rounded[row] = {negative_q12[row] && !zero_q12[row], magnitude};
       end
     end
   end
