@@ -2,7 +2,8 @@
 //
 // Both products are formed exactly as integers in units of 2^-40, the
 // smallest step of a factor times a subnormal, and added exactly, so the
-// single rounding at the end is the only one. A 57-bit magnitude holds any
+// single rounding at the end is the only one. Each product leaves its first
+// stage as a carry-save pair, whose add goes with the alignment shift. A 57-bit magnitude holds any
 // sum because each product is below 2^56 in these units. Special operands
 // are resolved on the side and override the result at the last stage.
 module afl_fp16_dot2 (
@@ -62,8 +63,40 @@ module afl_fp16_dot2 (
     special.sign = product_inf[0] ? a[15] : b[15];
   end
 
-  // Stage 1: products
-  logic [1:0][ProductWidth-1:0] product_q;
+  // Stage 1: products as carry-save pairs. The eleven partial products are
+  // reduced by five levels of full adders, with the hidden bit's row, whose
+  // decode comes last, joining at the third.
+  function automatic logic [1:0][ProductWidth-1:0] compress(
+      input logic [ProductWidth-1:0] first, input logic [ProductWidth-1:0] second,
+      input logic [ProductWidth-1:0] third);
+    logic [1:0][ProductWidth-1:0] result;
+    result[0] = first ^ second ^ third;
+    result[1] = ((first & second) | (first & third) | (second & third)) << 1;
+    return result;
+  endfunction
+
+  function automatic logic [1:0][ProductWidth-1:0] product_pair(
+      input logic [FACTOR_W-1:0] multiplicand, input logic [FP16_MAN_W:0] multiplier);
+    logic [FP16_MAN_W:0][ProductWidth-1:0] row;
+    logic [2:0][1:0][ProductWidth-1:0] level1;
+    logic [1:0][1:0][ProductWidth-1:0] level2;
+    logic [1:0][1:0][ProductWidth-1:0] level3;
+    logic [1:0][ProductWidth-1:0] level4;
+    for (int bit_index = 0; bit_index <= FP16_MAN_W; bit_index++) begin
+      row[bit_index] = multiplier[bit_index] ? ProductWidth'(multiplicand) << bit_index : '0;
+    end
+    for (int k = 0; k < 3; k++) begin
+      level1[k] = compress(row[3*k], row[3*k+1], row[3*k+2]);
+    end
+    level2[0] = compress(level1[0][0], level1[0][1], level1[1][0]);
+    level2[1] = compress(level1[1][1], level1[2][0], level1[2][1]);
+    level3[0] = compress(level2[0][0], level2[0][1], level2[1][0]);
+    level3[1] = compress(level2[1][1], row[9], row[10]);
+    level4 = compress(level3[0][0], level3[0][1], level3[1][0]);
+    return compress(level4[0], level4[1], level3[1][1]);
+  endfunction
+
+  logic [1:0][1:0][ProductWidth-1:0] product_q;
   logic [1:0][FP16_EXP_W-1:0] shift_q;
   logic [1:0] sign_q;
   special_t special_1_q;
@@ -71,7 +104,7 @@ module afl_fp16_dot2 (
   always_ff @(posedge clk) begin
     if (en) begin
       for (int i = 0; i < 2; i++) begin
-        product_q[i] <= ProductWidth'(factor[i] * significand[i]);
+        product_q[i] <= product_pair(factor[i], significand[i]);
         shift_q[i] <= shift[i];
         sign_q[i] <= operand[i][15];
       end
@@ -87,7 +120,7 @@ module afl_fp16_dot2 (
   always_ff @(posedge clk) begin
     if (en) begin
       for (int i = 0; i < 2; i++) begin
-        aligned_q[i] <= MagWidth'(product_q[i]) << shift_q[i];
+        aligned_q[i] <= MagWidth'(ProductWidth'(product_q[i][0] + product_q[i][1])) << shift_q[i];
       end
       aligned_sign_q <= sign_q;
       special_2_q <= special_1_q;
