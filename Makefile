@@ -117,7 +117,7 @@ SYNTH_KEEP = $(if $(filter in_color top,$*),afl_ram_nr1w)
 # prove each multiplier alone and take it as a black box in the unit's proof
 SYNTH_KEEP_IN_PLACE = afl_mul
 SYNTH_UNITS ?= frontend sched geom planes cache rd_dma unpack resampler in_color blender tnr out_color wr_dma
-PNR_LARGE_UNITS ?= sched planes rd_dma wr_dma tnr
+PNR_LARGE_UNITS ?= sched planes rd_dma wr_dma blender tnr
 PNR_SMALL_UNITS ?= $(filter-out $(PNR_LARGE_UNITS),$(SYNTH_UNITS))
 # Every unit at the large build's sizes, the units that layout takes at the
 # small build's sizes (see below), and the small build whole
@@ -143,13 +143,14 @@ synth-small-%: | build
 # Layout of synthesized netlists on ASAP7 at the worst and best corners, unit
 # by unit, after make synth. Units of the large build past 40,000 cells are
 # laid out at the small build's sizes, except TNR, which the small build
-# lacks, so that synthesis at its sizes removes most of the unit. The small
+# lacks, so that synthesis at its sizes removes most of the unit, and the
+# blender, which keeps its 64 register files at either size. The small
 # build whole (3.7 million cells) is past what this flow lays out in 24 GB,
 # so its units stand for it. PNR_NETLISTS names the folder of synthesis runs.
 # The runs go one at a time, each on every core, the largest first
 PNR_NETLISTS ?= build/synth
 PNR_RUNS ?= small-in_color small-resampler large-tnr small-unpack small-cache small-frontend \
-  small-out_color small-geom small-blender large-wr_dma large-planes large-rd_dma large-sched
+  small-out_color small-geom large-blender large-wr_dma large-planes large-rd_dma large-sched
 
 # Every run is tried, and the report then covers them all, failed ones included
 .PHONY: pnr
