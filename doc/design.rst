@@ -1031,11 +1031,12 @@ it exactly (curve results are multiples of 2^-44 and below 2^16). A negative
 term is placed inverted and its +1 joins the carry-save sum of the next
 stage. The carry-save sum is then added in five segments of at most 21 bits,
 one per stage, with the carry registered between them. Beside it the same
-segments add the inverted sum and carry words plus two, which gives the
-negated sum without a wide negate, and the stage after the last segment
-picks the magnitude by the sign of the sum. Note that a negated segment can
-carry two into the next one (when both inverted words of the segment are all
-ones), so that carry is two bits wide. That stage also finds the highest one
+segments form the sum less one, as the pair ``~(x ^ y)`` and
+``(x | y) << 1`` of the sum and carry words ``x`` and ``y``, and invert it,
+which gives the negated sum without a wide negate or a third operand. Each
+negated segment then carries one bit like the sum's, and takes the top bit
+of ``x | y`` of the segment below it from a register. The stage after the
+last segment picks the magnitude by the sign of the sum. That stage also finds the highest one
 of each segment. The next stage picks the highest segment that holds a one
 and shifts the magnitude left by a multiple of 16, and the one after shifts
 by the rest. A single rounding to FP32 or FP16 follows. The FP32 overflow

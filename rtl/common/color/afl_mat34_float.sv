@@ -259,8 +259,11 @@ module afl_mat34_float #(
   end
 
   // Stages 5 to 9: carry-save sum, then its final add in five segments, one
-  // per stage. The negation is summed beside it as the inverted carry-save
-  // pair plus two, so its segments carry up to two into the next.
+  // per stage. The negation is formed beside it without a third operand: for
+  // the pair x and y, x + y - 1 is the pair ~(x ^ y) and (x | y) << 1, whose
+  // segments add with a one-bit carry like the sum's, and the negated sum is
+  // the inverse of that total. A segment takes the top bit of x | y of the
+  // segment below it from a register of its own.
   localparam int unsigned Parts = 5;
   localparam int unsigned PartW = (AccW + Parts - 1) / Parts;
   localparam int unsigned TopLsb = (Parts - 1) * PartW;
@@ -278,7 +281,8 @@ module afl_mat34_float #(
   logic [Parts-1:0][2:0][AccW-1:0] sum_q;
   logic [Parts-1:0][2:0][AccW-1:0] negated_q;
   logic [Parts-2:0][2:0] sum_carry_q;
-  logic [Parts-2:0][2:0][1:0] negated_carry_q;
+  logic [Parts-2:0][2:0] negated_carry_q;
+  logic [Parts-2:0][2:0] either_top_q;
 
   always_ff @(posedge clk) begin
     if (en) begin
@@ -286,58 +290,67 @@ module afl_mat34_float #(
         logic [1:0][AccW-1:0] level1;
         logic [1:0][AccW-1:0] level2;
         logic [1:0][AccW-1:0] level3;
+        logic [PartW-1:0] either;
+        logic [PartW-1:0] same;
         logic [PartW:0] low;
-        logic [PartW-1:0] inverted_sum;
-        logic [PartW-1:0] inverted_carry;
-        logic [PartW+1:0] negated_low;
+        logic [PartW:0] less_one;
         level1 = compress(term_q[row][0], term_q[row][1], term_q[row][2]);
         level2 = compress(level1[0], level1[1], term_q[row][3]);
         level3 = compress(level2[0], level2[1], AccW'(negatives_q[row]));
+        either = level3[0][PartW-1:0] | level3[1][PartW-1:0];
+        same = ~(level3[0][PartW-1:0] ^ level3[1][PartW-1:0]);
         low = (PartW + 1)'(level3[0][PartW-1:0]) + (PartW + 1)'(level3[1][PartW-1:0]);
-        inverted_sum = ~level3[0][PartW-1:0];
-        inverted_carry = ~level3[1][PartW-1:0];
-        negated_low = (PartW + 2)'(inverted_sum) + (PartW + 2)'(inverted_carry) + (PartW + 2)'(2);
+        less_one = (PartW + 1)'(same) + (PartW + 1)'({either[PartW-2:0], 1'b0});
         sum_q[0][row] <= {level3[0][AccW-1:PartW], low[PartW-1:0]};
-        negated_q[0][row] <= {level3[1][AccW-1:PartW], negated_low[PartW-1:0]};
+        negated_q[0][row] <= {level3[1][AccW-1:PartW], ~less_one[PartW-1:0]};
         sum_carry_q[0][row] <= low[PartW];
-        negated_carry_q[0][row] <= negated_low[PartW+1:PartW];
+        negated_carry_q[0][row] <= less_one[PartW];
+        either_top_q[0][row] <= either[PartW-1];
 
         for (int part = 1; part < Parts - 1; part++) begin
           logic [ AccW-1:0] first;
           logic [ AccW-1:0] second;
-          logic [PartW-1:0] inverted_first;
-          logic [PartW-1:0] inverted_second;
+          logic [PartW-1:0] first_part;
+          logic [PartW-1:0] second_part;
+          logic [PartW-1:0] either_part;
+          logic [PartW-1:0] same_part;
           logic [  PartW:0] segment;
-          logic [PartW+1:0] negated_segment;
+          logic [  PartW:0] less_one_segment;
           first = sum_q[part-1][row];
           second = negated_q[part-1][row];
-          inverted_first = ~first[part*PartW+:PartW];
-          inverted_second = ~second[part*PartW+:PartW];
-          segment = (PartW + 1)'(first[part*PartW+:PartW]) + (PartW + 1)'(second[part*PartW+:PartW]) +
+          first_part = first[part*PartW+:PartW];
+          second_part = second[part*PartW+:PartW];
+          either_part = first_part | second_part;
+          same_part = ~(first_part ^ second_part);
+          segment = (PartW + 1)'(first_part) + (PartW + 1)'(second_part) +
               (PartW + 1)'(sum_carry_q[part-1][row]);
-          negated_segment = (PartW + 2)'(inverted_first) + (PartW + 2)'(inverted_second) +
-              (PartW + 2)'(negated_carry_q[part-1][row]);
+          less_one_segment = (PartW + 1)'(same_part) +
+              (PartW + 1)'({either_part[PartW-2:0], either_top_q[part-1][row]}) +
+              (PartW + 1)'(negated_carry_q[part-1][row]);
           first[part*PartW+:PartW] = segment[PartW-1:0];
-          second[part*PartW+:PartW] = negated_segment[PartW-1:0];
+          second[part*PartW+:PartW] = ~less_one_segment[PartW-1:0];
           sum_q[part][row] <= first;
           negated_q[part][row] <= second;
           sum_carry_q[part][row] <= segment[PartW];
-          negated_carry_q[part][row] <= negated_segment[PartW+1:PartW];
+          negated_carry_q[part][row] <= less_one_segment[PartW];
+          either_top_q[part][row] <= either_part[PartW-1];
         end
 
         begin
           logic [AccW-1:0] first;
           logic [AccW-1:0] second;
-          logic [TopW-1:0] inverted_first;
-          logic [TopW-1:0] inverted_second;
+          logic [TopW-1:0] first_part;
+          logic [TopW-1:0] second_part;
+          logic [TopW-2:0] either_part;
           first = sum_q[Parts-2][row];
           second = negated_q[Parts-2][row];
-          inverted_first = ~first[AccW-1:TopLsb];
-          inverted_second = ~second[AccW-1:TopLsb];
-          first[AccW-1:TopLsb] = first[AccW-1:TopLsb] + second[AccW-1:TopLsb] +
-              TopW'(sum_carry_q[Parts-2][row]);
-          second[AccW-1:TopLsb] = inverted_first + inverted_second +
-              TopW'(negated_carry_q[Parts-2][row]);
+          first_part = first[AccW-1:TopLsb];
+          second_part = second[AccW-1:TopLsb];
+          either_part = first_part[TopW-2:0] | second_part[TopW-2:0];
+          first[AccW-1:TopLsb] = first_part + second_part + TopW'(sum_carry_q[Parts-2][row]);
+          second[AccW-1:TopLsb] = ~(~(first_part ^ second_part) +
+              {either_part, either_top_q[Parts-2][row]} +
+              TopW'(negated_carry_q[Parts-2][row]));
           sum_q[Parts-1][row] <= first;
           negated_q[Parts-1][row] <= second;
         end
