@@ -62,6 +62,13 @@ pnr_reports = $(abspath $(2))/reports/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
   WORK_HOME=$(abspath $(2)) DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(3)) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+#
+# The stage databases of a run take 15 to 35 GB for the units past 700,000
+# cells, so once the flow has finished they are removed, and the run keeps its
+# reports, logs, final netlist, constraints and GDS. The next call lays the
+# unit out again. PNR_KEEP_STAGES=1 keeps them.
+PNR_KEEP_STAGES ?=
+pnr_stage_files = $(addprefix $(pnr_results)/,*.odb *.def *.spef route.guide 6_1_merged.gds)
 define pnr_run
 	@test -f $(3) || { echo "pnr: no netlist $(3); run synthesis first"; exit 1; }
 	@mkdir -p $(2)
@@ -74,6 +81,7 @@ define pnr_run
 	if [ ! -f $(2)/wall.txt ] || [ $(pnr_reports)/6_signoff.rpt -nt $(2)/wall.txt ]; then \
 	  echo "wall_s $$(( $$(date +%s) - start ))" > $(2)/wall.txt; \
 	fi
+	@$(if $(PNR_KEEP_STAGES),true,rm -f $(pnr_stage_files))
 	@$(PYTHON) pnr/report.py $(2)
 endef
 
