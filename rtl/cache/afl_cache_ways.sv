@@ -1,6 +1,7 @@
 // Way assignment to line shapes.
-// At job start every line shape in use gets one way, and the remaining ways
-// are handed out one per clock to the shape with the most streams per way
+// At job start each slot's line shape and plane count are registered, the
+// next clock sums the streams per shape, then every line shape in use gets
+// one way, and the remaining ways are handed out one per clock to the shape with the most streams per way
 // (enabled slot planes), as in a highest-averages election. Each shape then
 // owns a contiguous range of ways, and lookups wait until the ranges are set.
 module afl_cache_ways
@@ -18,14 +19,17 @@ module afl_cache_ways
   localparam int unsigned CountW = $clog2(CACHE_WAYS + 1);
   localparam int unsigned ProductW = 2 * CountW + StreamW;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     IDLE,
+    SUM,
     COUNT,
     SHARE,
     DONE
   } state_e;
 
   state_e state_q;
+  logic [NUM_SLOTS-1:0][1:0] slot_shape_q;
+  logic [NUM_SLOTS-1:0][1:0] slot_planes_q;
   logic [SHAPES-1:0][StreamW-1:0] streams;
   logic [SHAPES-1:0][StreamW-1:0] streams_q;
   logic [SHAPES-1:0][CountW-1:0] ways_q;
@@ -34,14 +38,22 @@ module afl_cache_ways
   logic [1:0] best;
   logic any_stream;
 
+  // Slot planes and shapes, taken at job start
+  always_ff @(posedge clk) begin
+    if (cfg.job_start) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        slot_shape_q[s]  <= cfg.cfg.slot[s].fmt.line_shape[1:0];
+        slot_planes_q[s] <= cfg.cfg.slot[s].ctrl.enable
+            ? plane_count(cfg.cfg.slot[s].fmt.pixel_format) : 2'd0;
+      end
+    end
+  end
+
   // Streams per shape
   always_comb begin
     streams = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (cfg.cfg.slot[s].ctrl.enable) begin
-        streams[cfg.cfg.slot[s].fmt.line_shape[1:0]] +=
-            StreamW'(plane_count(cfg.cfg.slot[s].fmt.pixel_format));
-      end
+      streams[slot_shape_q[s]] += StreamW'(slot_planes_q[s]);
     end
   end
 
@@ -77,10 +89,13 @@ module afl_cache_ways
       ways_q <= '0;
       spare_q <= '0;
     end else if (cfg.job_start) begin
-      state_q   <= COUNT;
-      streams_q <= streams;
+      state_q <= SUM;
     end else begin
       case (state_q)
+        SUM: begin
+          streams_q <= streams;
+          state_q   <= COUNT;
+        end
         COUNT: begin
           logic [CountW-1:0] used;
           used = '0;
