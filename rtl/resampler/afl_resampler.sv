@@ -4,7 +4,8 @@
 // after its last request, and the pipeline moves as one. Segment records go
 // through the record expander to the strip path, whose quads come from the
 // destination item stream. The output takes each pass's quads from the path
-// that a small pass-order FIFO names, filled from the item stream.
+// that a small pass-order FIFO names, filled from the item stream, through a
+// skid buffer, so that the port leaves a register.
 module afl_resampler
   import afl_pkg::*;
   import afl_src_pkg::*;
@@ -51,6 +52,30 @@ module afl_resampler
 
   logic enable;
 
+  // Job configuration, registered where it enters, as the input colour unit
+  // does. The unit sees each job one clock late, which no request notices,
+  // because the configuration holds still for the whole job and its first
+  // request comes long after the start. Synthesis keeps only the fields
+  // that the unit reads.
+  afl_cfg_if cfg_q (.clk(clk));
+
+  always_ff @(posedge clk) begin
+    cfg_q.cfg        <= cfg.cfg;
+    cfg_q.surface_id <= cfg.surface_id;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_q.job_start  <= 1'b0;
+      cfg_q.job_active <= 1'b0;
+      cfg_q.stop       <= 1'b0;
+    end else begin
+      cfg_q.job_start  <= cfg.job_start;
+      cfg_q.job_active <= cfg.job_active;
+      cfg_q.stop       <= cfg.stop;
+    end
+  end
+
   // Component input, split by the record's strip bit
   logic in_s_valid;
   logic in_s_ready;
@@ -90,7 +115,7 @@ module afl_resampler
       .clk         (clk),
       .rst_n       (rst_n),
       .enable      (enable),
-      .cfg         (cfg),
+      .cfg         (cfg_q),
       .tbl         (tbl),
       .in_valid    (foot_in_valid),
       .in          (foot_in),
@@ -239,7 +264,7 @@ module afl_resampler
   afl_rsmp_expand u_expand (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg          (cfg),
+      .cfg          (cfg_q),
       .rec_valid    (in_s_valid && in_s_strip),
       .rec_ready    (expand_ready),
       .rec          (in_s),
@@ -311,7 +336,7 @@ module afl_resampler
   afl_rsmp_strip_path u_strip_path (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg          (cfg),
+      .cfg          (cfg_q),
       .tbl          (tbl),
       .segment_valid(segment_valid),
       .segment_ready(segment_ready),
@@ -328,11 +353,29 @@ module afl_resampler
       .warn         (strip_warn)
   );
 
-  // Merge: the head pass's path until its pass_end quad
-  assign quad_out_valid = order_valid && (order_strip ? strip_valid : foot_valid);
-  assign quad_out_data = order_strip ? strip_quad : foot_quad;
-  assign strip_ready = order_valid && order_strip && quad_out_ready;
-  assign foot_ready = order_valid && !order_strip && quad_out_ready;
-  assign order_pop = quad_out_valid && quad_out_ready && quad_out_data.quad.pass_end;
+  // Merge: the head pass's path until its pass_end quad, registered before
+  // the port
+  logic merge_valid;
+  logic merge_ready;
+  afl_src_quad_t merge_quad;
+
+  assign merge_valid = order_valid && (order_strip ? strip_valid : foot_valid);
+  assign merge_quad = order_strip ? strip_quad : foot_quad;
+  assign strip_ready = order_valid && order_strip && merge_ready;
+  assign foot_ready = order_valid && !order_strip && merge_ready;
+  assign order_pop = merge_valid && merge_ready && merge_quad.quad.pass_end;
+
+  afl_skid #(
+      .WIDTH($bits(afl_src_quad_t))
+  ) u_merge_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (merge_valid),
+      .in_ready (merge_ready),
+      .in_data  (merge_quad),
+      .out_valid(quad_out_valid),
+      .out_ready(quad_out_ready),
+      .out_data (quad_out_data)
+  );
 
 endmodule

@@ -4,7 +4,9 @@ module tb_afl_srcpath;
   import afl_pkg::*;
   import afl_src_pkg::*;
 
-  localparam int FillCycles = 30;
+  // Clocks from the first request to the first output of the whole path,
+  // the resampler's output register included
+  localparam int FillCycles = 31;
   localparam int unsigned TimeoutCycles = 1_000_000;
   localparam int unsigned Jobs = 8;
   localparam int unsigned ItemsPerJob = 1500;
