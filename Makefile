@@ -7,6 +7,7 @@
 #   make coverage  line, branch and cover point coverage under Verilator
 #   make synth  synthesis and timing at 600 MHz on ASAP7 (outside CI)
 #   make pnr    layout of the synthesized netlists on ASAP7, both corners (outside CI)
+#   make pnr-report  the layout table from the runs as they stand
 #   make gate   the small build's netlist in the top-level testbench (outside CI)
 #   make equiv-BUILD-UNIT  a unit's netlist proved equal to its RTL (outside CI)
 
@@ -145,7 +146,7 @@ synth-small-%: | build
 # laid out at the small build's sizes, except TNR, which the small build
 # lacks, so that synthesis at its sizes removes most of the unit, and the
 # blender, which keeps its 64 register files at either size. The small
-# build whole (3.7 million cells) is past what this flow lays out in 24 GB,
+# build whole (4 million cells) is past what this flow lays out in 24 GB,
 # so its units stand for it. PNR_NETLISTS names the folder of synthesis runs.
 # The runs go one at a time, each on every core, the largest first
 PNR_NETLISTS ?= build/synth
@@ -161,6 +162,12 @@ pnr: | build
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS)); runs=$$?; \
 	  $(PYTHON) pnr/report.py $(addprefix build/pnr/,$(subst -,/,$(PNR_RUNS))) > build/pnr/report.rst; \
 	  status=$$?; cat build/pnr/report.rst; [ $$runs -eq 0 ] && [ $$status -eq 0 ]
+
+# The same table from the runs as they stand, laying nothing out
+.PHONY: pnr-report
+pnr-report:
+	@$(PYTHON) pnr/report.py $(addprefix build/pnr/,$(subst -,/,$(PNR_RUNS))) > build/pnr/report.rst; \
+	  status=$$?; cat build/pnr/report.rst; exit $$status
 
 pnr-large-%: | build
 	$(call pnr_run,$(synth_top),build/pnr/$(synth_build)/$*,$(PNR_NETLISTS)/$(synth_build)/$*/netlist.v)

@@ -49,6 +49,18 @@ export CORE_UTILIZATION ?= 45
 ifeq ($(DESIGN_NAME),afl_syn_cache)
 export CORE_UTILIZATION = 30
 endif
+# The input colour unit registers about 8,700 configuration bits straight
+# from its ports, and each needs most of the clock tree's insertion delay as
+# hold padding (about 20 buffers). At 45 % and a density of 0.6 the first
+# layout put 202,838 hold buffers in and still missed hold by 55 ps after the
+# clock tree, because the rows beside those registers were full. The
+# resampler's first layout stopped on the same kind of hold ends, 15,520 of
+# them behind its stream and table inputs. A larger die and a lower density
+# leave the padding room there.
+ifneq ($(filter $(DESIGN_NAME),afl_syn_in_color afl_syn_resampler),)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.50
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
@@ -64,6 +76,22 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# Cells
+# The platform keeps every cell under drive strength 1 out, the hold buffers
+# HB1xp67 to HB4xp67 among them, so hold repair pads with BUFx2, about 30 ps
+# at the slow corner. HB4xp67 gives about 75 ps for 1.4 times the area. The
+# input colour unit and the resampler take them for their padding from the
+# ports; the other small cells stay out, and the clock trees are built from
+# the same buffers and inverters as before.
+AFL_HOLD_CELLS_DESIGNS = afl_syn_in_color afl_syn_resampler
+ifneq ($(filter $(DESIGN_NAME),$(AFL_HOLD_CELLS_DESIGNS)),)
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2*_ASAP7* *xp33_ASAP7* *xp5_ASAP7* \
+  *xp75_ASAP7* AOI31xp67_ASAP7* OAI31xp67_ASAP7* INVxp67_ASAP7* NAND2xp67_ASAP7* \
+  NOR2xp67_ASAP7* SDF* ICG*
+export CTS_BUF_LIST = $(addsuffix _ASAP7_75t_R,$(addprefix BUFx,2 3 4 4f 5 6f 8 10 12 12f 16f 24) \
+  $(addprefix INVx,1 2 3 4 5 6 8 11 13) $(addprefix CKINVDCx,5p33 6p67 8 9p33 10 11 12 14 16 20))
+endif
+
 # Timing repair
 # Global routing put the output colour's clock tree 60 ps slower than
 # extraction did (364 against 304 ps to a matrix register at WC). The hold
@@ -73,6 +101,27 @@ endif
 # to cover the difference.
 ifeq ($(DESIGN_NAME),afl_syn_out_color)
 export SETUP_SLACK_MARGIN = 80
+endif
+# The small cache's configuration inputs reached the way streams through
+# about 1,300 ps of logic, and their short paths wanted hold padding in
+# front of the same registers: its layouts put 13 to 14 hold buffers before
+# streams_q and missed setup at WC by 48 ps and, keeping 80 ps in hand, by
+# 0.2 ps. The way counter now registers the slot fields first; the repairs
+# still keep setup in hand as for output colour.
+ifeq ($(DESIGN_NAME),afl_syn_cache)
+export SETUP_SLACK_MARGIN = 80
+endif
+# The input colour unit's second layout met setup by 62 ps after global
+# routing and missed it by 31 ps after detailed routing, on the output ready
+# port's path through its hold padding into the output register, and missed
+# BC hold by 1.6 ps into a FIFO macro. Its repairs keep 120 ps of setup and,
+# as for TNR, 15 ps of hold in hand.
+# The resampler's second layout missed WC hold by 4.6 ps from a coefficient
+# register file, and its output ready port has the same kind of path as the
+# input colour unit's, so it keeps the same margins.
+ifneq ($(filter $(DESIGN_NAME),afl_syn_in_color afl_syn_resampler),)
+export SETUP_SLACK_MARGIN = 120
+export HOLD_SLACK_MARGIN = 15
 endif
 # The large TNR unit's first layout missed BC hold by 2.2 ps on one path
 # from a core register into a write FIFO macro, whose Liberty has one
