@@ -394,7 +394,9 @@ the read. A request for a line whose fill is still in flight finds its
 tag and simply waits for it, so misses merge here and the read DMA's miss
 tracker only ever sees distinct lines. ``afl_cache_ways`` assigns ways to
 shapes at job start, one per shape in use and the rest in proportion to
-streams.
+streams. It registers each slot's shape and plane count at the start and
+sums the streams a clock later, so no configuration input reaches the sum
+in the same clock.
 
 The request then waits in the 384-entry latency FIFO
 (``afl_cache_latency_fifo``, RAM-backed) while its fills are in flight.
@@ -906,8 +908,9 @@ marker, and the first item of each strip pass, pushes an entry that names
 the pass's path into an eight-entry pass-order FIFO. The output takes quads
 from the path that the FIFO's head names until that path's quad with
 ``pass_end``, then pops the entry, so the quads of two passes never mix.
-Strip quads leave with their record unpacked as usual, and column quads
-keep ``quad.column``.
+A skid buffer after that choice registers the output port. Strip quads
+leave with their record unpacked as usual, and column quads keep
+``quad.column``.
 
 Nothing an earlier pass needs can wait behind a later one. The footprint
 pipeline stops as a whole when its output is not taken, which happens while
@@ -1897,13 +1900,17 @@ single small cells, and paths from ports carry the whole port delay, so it
 is much lower. It shows where layout repair has the most work, not whether
 the clock is met.
 
-The runs of the current RTL are in the table below. Each unit was run on a
-commit whose RTL of that unit is the current RTL: 76b3609 for the front end,
-45b8124 for the geometry engine, f01ea18 for the write DMA, c337c1a for
-input colour, 9796bf3 for output colour, 8c3593c and 53d8374 for TNR, and
-217dcba for the rest. Each row is its own ``make synth-<build>-<unit>``
-call, so the set is consistent in its RTL but is not one ``make synth``
-call, and the small build whole was not run on this RTL.
+The table is of one ``make synth`` call at cacb645, on eight cores, which
+took 42 minutes of wall clock and 9.3 GB at its peak (the small build
+whole). The call makes every netlist that ``make pnr`` lays out: each unit
+at the large build's sizes, the units that layout takes at the small build's
+sizes, and the small build whole, whose netlist ``make gate`` runs. Every
+run met the clock. Since then the surface cache's way counter and the
+resampler's ports have changed (52df15a). Their small-build rows below are
+of ``make synth-small-cache`` and ``make synth-small-resampler`` on that
+RTL; their large-build rows and the small build whole have not been
+synthesized again, and ``make synth`` has not been run whole on the current
+RTL. The other runs' RTL is unchanged since cacb645.
 
 ===== =============== ========== ============ ========== ============ =======
 build unit            slack (ps) netlist (ps) area (um2) of it macros flops
@@ -1915,38 +1922,49 @@ large chroma windows  21         -60          2,132      0            3,013
 large surface cache   3          -295         76,103     29,445       39,890
 large read DMA        10         -38          2,005      0            3,366
 large unpack and CUPS 30         -226         78,363     0            68,891
-large resampler       31         -310         309,420    40,728       331,853
-large input color     18         -1,331       322,120    30,686       385,831
-large blender         21         -218         35,699     17,612       23,113
+large resampler       48         -373         326,138    40,728       350,999
+large input color     9          -1,333       325,328    30,686       391,986
+large blender         72         -243         36,033     17,612       23,785
 large TNR             4          -1,110       137,704    45,955       90,239
-large output color    -5         -177         88,884     0            108,395
+large output color    24         -188         90,415     0            111,480
 large write DMA       26         -48          6,200      1,731        8,432
+small front end       85         -163         45,609     688          96,763
+small geometry        57         -106         18,601     0            30,758
+small surface cache   8          -383         73,783     31,709       33,937
 small unpack and CUPS 1          -277         78,241     0            68,891
-small resampler       22         -923         173,683    9,907        223,145
-small input color     35         -1,166       195,085    15,809       265,722
-small TNR             6          -737         117,951    28,893       86,484
-small output color    6          -119         53,665     0            73,064
+small resampler       28         -814         182,432    9,907        234,723
+small input color     34         -1,334       196,690    15,809       268,938
+small output color    0          -281         54,370     0            74,631
+small build whole     1          -1,330       655,559    79,657       771,008
 ===== =============== ========== ============ ========== ============ =======
 
-Twelve of the thirteen large units meet the clock. Output colour misses
-by 5 ps on the high half of OCSC1's fixed-matrix sum, 27 bits with the low
-half's carry (``u_ocsc1.g_lane[1].u_matrix.low_sum_q`` into ``sum_q``).
-The geometry engine keeps 3 ps, on the perspective lane's reciprocal
-product (``u_persp.g_lane[2].u_lane.recip_2`` into ``parts_v_3``), which
-the fill change did not touch. The front end's latest path is the
-check of the mesh regions (``u_check.slot1_q`` into
-``mesh_regions_bad2_q``), and its netlist figure is still ``pwrite`` into
-``refused_q``. The table reader's cancel adds a path from ``pwrite`` into
-its reservation count (``u_reader.reserved_q``), because an abort stops a
-table burst in the cycle of its APB write. It had -87 ps in the netlist
-figure of e7aca9b and +103 ps in that of 76b3609. The write DMA's
-latest path is the gather's segment skid into ``open_next_q``. The
-input colour netlist figure is the fixed matrix's input register, which
-synthesis merges with the first register of its bypass delay and which then
-drives 122 loads before layout buffers it. The thirteen large units add up
-to 1,148,917 um2 and 1,220,463 flops.
+The thinnest margins are the tile scheduler's (0 ps, an issue flag into the
+walk's row end), the small output colour's (0 ps, OCSC0's float matrix from
+its significand register into a partial product) and the small build
+whole's (1 ps, the perspective lane's reciprocal product, as in the large
+geometry engine). Output colour now meets the clock in the large build with
+24 ps, since the fixed matrix adds the high half of its sum for both values
+of the low half's carry beside the low half. The input colour estimate is
+9 ps in the large build, on the tone map's weight, and its netlist figure
+is still the fixed matrix's input register, which synthesis merges with the
+first register of its bypass delay and which then drives 122 loads before
+layout buffers it. The front end's and the write DMA's latest paths are as
+before (the mesh region check and the gather's segment skid). The thirteen
+large units add up to 1,170,709 um2 and 1,249,521 flops.
 
-The earlier set follows. Every row below was measured on the RTL of commit ae49664, which has the
+The small blender is not in ``make synth``, because layout takes the
+blender at the large build's sizes (see "Layout"). Run alone on the same
+RTL, ``make synth-small-blender`` misses by 14 ps (28,548 um2, 15,065
+flops), on the FP16 dot's signed sum (``aligned_q`` into ``magnitude_q``),
+while the small build whole, which holds the same blender, meets. A trial
+that added the high halves of that sum and both differences for either
+carry beside the low halves gave -9 ps at the small build's sizes and 13 ps
+at the large build's, where the current RTL has 72, and was not kept.
+
+Before this call each unit was its own ``make synth-<build>-<unit>`` call on
+a commit with the same RTL of that unit. The sets below are of older RTL.
+
+Every row of the next set was measured on the RTL of commit ae49664, which has the
 strip path with every separable filter on it and the TNR frame formats. The
 set was started as one ``make -j3 -k synth``. The machine ran out of memory
 during the resampler and TNR runs and stopped them, so those two were run
@@ -2567,7 +2585,12 @@ the count to ``open_ports.rpt``. An output removed this way would be
 undriven, and the report fails on it (none was).
 
 The floorplan is square, with a core utilization of 45 %, a 2 um margin and
-a placement density of 0.6. Pins take every track of M4 and M5, because the
+a placement density of 0.6; the cache takes 30 %, and the input colour unit
+and the resampler 40 % with a density of 0.5, for the room their hold
+padding needs. Those two units also pad with the platform's hold buffers
+``HB1xp67`` to ``HB4xp67``, which the platform otherwise leaves out with its
+other cells below drive strength 1, and their repairs keep 120 ps of setup
+and 15 ps of hold in hand (``pnr/config.mk`` gives each setting's reason). Pins take every track of M4 and M5, because the
 chroma windows have 3,150 pins against 2,972 places on every second track.
 The front end drives the descriptor to the other units and keeps 45,595
 pins, which need M6 and M7 as well. The flow's macro placer places the
@@ -2585,59 +2608,132 @@ Which units
 ~~~~~~~~~~~
 
 A large-build unit of up to 40,000 cells is laid out whole. A larger unit is
-to be laid out at reduced sizes, and the only reduced sizes that the RTL has
-are those of the small build (four slots, two pixels per clock, 128-bit
-AXI). Such a unit is synthesized behind its own wrapper with the small
-build's file list (``make synth-small-<unit>``) and laid out with
-``make pnr-small-<unit>``. Most units stay far past 40,000 cells even there,
-and unpack does not shrink at all, because its chroma row engines do not
-depend on the pixels per clock. Cell counts by synthesis (large build at
-ae49664, small units at ad0176f with ``SYNTH_STAGES=1``, whose RTL of these
-units is the same):
+laid out at reduced sizes, and the only reduced sizes that the RTL has are
+those of the small build (four slots, two pixels per clock, 128-bit AXI).
+Such a unit is synthesized behind its own wrapper with the small build's
+file list (``make synth-small-<unit>``) and laid out with ``make
+pnr-small-<unit>``. Most units stay far past 40,000 cells even there, and
+unpack does not shrink at all, because its chroma row engines do not depend
+on the pixels per clock. Two units are laid out at the large build's sizes
+although they are larger. The small build has no TNR, so behind its wrapper
+with the small build's file list the unit's enable is a constant 0 and
+synthesis removes most of it. The blender keeps its 64 register files at
+either size and is 130,296 cells at the large build's sizes, which the flow
+takes in minutes. The small build whole (3,961,036 cells) is not laid out,
+because at the 13 to 19 KB per synthesized cell that layout takes at its
+peak it would need about 60 GB against this machine's 23 GB; its units
+stand for it.
 
-=============== =========== =========== =====================================
-unit            large build small build laid out
-=============== =========== =========== =====================================
-tile scheduler  13,190                  large build, met
-chroma windows  15,215                  large build, met
-read DMA        14,489                  large build, met
-write DMA       29,404                  large build, met
-geometry        235,876     113,555     small build, met
-blender         128,193     74,550      small build, met
-surface cache   328,757     295,089     small build, met
-front end       300,771     296,894     small build, met
-output colour   487,210     299,611     small build, met (second attempt)
-unpack and CUPS 550,202     551,595     placed, stopped
-TNR             828,887     623,759     small build, missed hold and setup
-input colour    1,775,673   1,125,681   floorplan, stopped
-resampler       1,835,948   1,097,357   no
-small build                 3,748,446   no
-=============== =========== =========== =====================================
+``make synth`` makes every netlist that ``make pnr`` lays out, and ``make
+pnr`` runs them one at a time on every core, the largest first. Cell counts
+by the ``make synth`` call at cacb645, and for the small cache and the small
+resampler by their own runs on the current RTL (see "Synthesis"):
 
-The small build's sizes do not serve the TNR unit. The small build has no
-TNR, so behind its wrapper with the small build's file list the unit's
-enable is a constant 0, and synthesis removes the tile opening and the
-tap's data path (the tap data, ``job_active`` and the fence input reach no
-cell). The small TNR row above, and its layout below, therefore time a
-partly empty unit. The TNR must be laid out at the large build's sizes,
-which has not been tried yet.
+=============== =========== =========== ============================
+unit            large build small build laid out by ``make pnr`` at
+=============== =========== =========== ============================
+tile scheduler  13,190                  large build
+chroma windows  15,215                  large build
+read DMA        14,489                  large build
+write DMA       29,483                  large build
+blender         130,296     77,006      large build
+TNR             639,403                 large build
+geometry        237,184     113,955     small build
+surface cache   329,602     296,097     small build
+front end       300,757     296,976     small build
+output colour   628,727     378,746     small build
+unpack and CUPS 573,361     575,845     small build
+input colour    2,033,713   1,240,432   small build
+resampler       1,982,551   1,186,132   small build
+small build                 3,961,036   no
+=============== =========== =========== ============================
 
-Memory sets what this machine (23 GB, shared) can lay out. The small TNR
-peaked at 8.6 GB in its clock tree stage for 623,759 cells, and the runs
-above took 13 to 19 KB per synthesized cell at their peak. The small input
-colour unit and the resampler would need 15 to 21 GB each, which never came
-free beside the other runs, so the input colour unit stopped after its
-floorplan and the resampler was not started. Unpack waited behind TNR and
-output colour, started at the end of the round and was stopped after its
-global placement (5.05 GB so far, -202.7 ps before any clock tree or
-repair). The small build whole has six
-times the small TNR's cells, about 50 GB at the same rate, more than twice
-the machine's memory.
+The small blender's count is from ``make synth-small-blender`` on the same
+RTL, which ``make synth`` leaves out.
 
 Results
 ~~~~~~~
 
-Measured by ``make pnr-large-<unit>`` and ``make pnr-small-<unit>`` with the
+The current figures come from two rounds, eight cores a run and one run at
+a time. The ten units whose RTL and settings have not changed since cacb645
+were laid out from the netlists of the ``make synth`` call at that commit:
+``make pnr`` laid out the large TNR and small unpack units and stopped during
+the front end when the disk was full, because each finished run kept 15 to
+21 GB of stage databases (a run now removes them once the flow has
+finished), and one call of ``make -k pnr-<build>-<unit> ...`` then laid out
+the front end and the units after it in ``PNR_RUNS``. The input colour
+unit, the resampler and the cache were laid out again by their own ``make
+pnr-small-<unit>`` on netlists of ``make synth-small-<unit>`` at the current
+RTL, with the settings of ``pnr/config.mk`` as they are now; their rows are
+the last attempt of each. Figures in ps, minutes of wall clock, peak memory
+of the layout; "not kept" marks figures that were not recorded when those
+run folders were removed.
+
+===============  =========  ======  ========  ======  ========  =======  ========  =======  ===  ======  ========  ========
+run              cells      macros  area um2  util %  WC setup  WC hold  BC setup  BC hold  DRC  routed  minutes   peak GB
+===============  =========  ======  ========  ======  ========  =======  ========  =======  ===  ======  ========  ========
+small/in_color   1,446,112  130     217,914   44      65.9      34.4     812.8     -12.4    0    yes     47.9      14.7
+small/resampler  1,414,111  36      202,539   44      60.2      28.7     740.6     14.4     0    yes     26.3      16.3
+large/tnr        831,132    176     155,852   51      18.9      37.4     761.0     6.0      0    yes     37.5      12.0
+small/unpack     744,336    0       not kept  54      52.2      51.6     712.0     20.4     0    yes     21.7      9.2
+small/cache      455,889    43      89,753    36      53.8      11.3     705.6     6.9      0    yes     17.6      8.6
+small/frontend   374,858    3       not kept  n. k.   133.5     40.1     621.5     17.3     0    yes     11.2      5.7
+small/out_color  432,472    0       not kept  49      126.8     44.7     726.0     13.0     0    yes     8.6       5.6
+small/geom       135,860    0       not kept  n. k.   142.2     52.4     871.8     16.5     0    yes     2.5       2.0
+large/blender    158,238    64      not kept  48      133.3     33.5     862.7     12.0     0    yes     3.4       2.7
+large/wr_dma     41,100     21      not kept  n. k.   93.8      45.6     847.8     7.9      0    yes     1.3       0.8
+large/planes     21,577     0       not kept  n. k.   160.5     47.8     891.5     15.7     0    yes     not kept  not kept
+large/rd_dma     19,039     0       not kept  n. k.   279.5     48.7     992.3     14.9     0    yes     not kept  not kept
+large/sched      18,573     0       not kept  n. k.   210.8     45.7     879.6     16.6     0    yes     not kept  not kept
+===============  =========  ======  ========  ======  ========  =======  ========  =======  ===  ======  ========  ========
+
+Twelve of the thirteen runs meet setup and hold at both corners with no
+DRC violation and no unrouted net. The input colour unit misses BC hold by
+12.4 ps, from a read pointer of a segment's wait FIFO into the address pins
+of its ``fakeregfile_64x64``, whose Liberty has one corner only; ``make
+pnr`` therefore fails. The ten older rows were not laid out again after the
+changes to ``pnr/config.mk`` for the other three units, which apply to
+those units only, and ``make pnr`` has not been run whole since.
+
+The three units laid out again took these attempts, each on the
+settings named:
+
+=========== ======================================================== ==========================================================
+unit        settings and RTL                                         result
+=========== ======================================================== ==========================================================
+input       45 % utilization, density 0.6                            stopped by hand after 61 minutes: the clock tree's hold
+colour                                                               repair put in 202,838 buffers and ended at -55.0 ps, global
+                                                                     routing at -114.4 ps on 9,262 ends (15.1 GB)
+\           40 %, density 0.5, hold buffers ``HB1xp67`` to           WC setup -30.8 ps (the output ready port through its hold
+            ``HB4xp67``                                              padding into the output register), BC hold -1.6 ps into a
+                                                                     FIFO macro; 1,422,685 cells, 36.0 minutes, 15.7 GB
+\           the same, keeping 120 ps of setup and 15 ps of hold in   BC hold -12.4 ps (above); setup met by 65.9 ps
+            hand during repair
+resampler   45 %, density 0.6                                        stopped by hand during the clock tree's hold repair, which
+                                                                     started at -738.9 ps on 15,520 ends; setup repair had ended
+                                                                     at -117.1 ps on the output port's merge
+\           40 %, density 0.5, hold buffers, output registered       WC setup -160.0 ps (a configuration port through the default
+                                                                     coefficient rows), WC hold -4.6 ps from a coefficient
+                                                                     register file; 1,388,369 cells, 43.0 minutes, 14.3 GB
+\           configuration registered at the port, margins as for     met (table above)
+            input colour
+cache       30 %                                                     WC setup -48.2 ps, configuration port through about
+                                                                     1,300 ps of logic and 14 hold buffers into the way counts
+\           keeping 80 ps of setup in hand                           WC setup -0.2 ps on the same path; 434,913 cells, 12.8 min
+\           way counter registers the slot fields first              met (table above)
+=========== ======================================================== ==========================================================
+
+The input colour unit and the resampler have 269,000 and 235,000 flops at
+the small build's sizes, and their clock trees arrive 530 to 800 ps after
+the clock port at WC. Every flop that takes a port directly needs about that much
+hold padding, because the layout constraints time the ports from the ideal
+clock edge. The ``HB`` cells give that delay in under half the cells that
+``BUFx2`` needs, and the resampler's hold repair of its second attempt,
+the first one with them, reached the end of the flow. Of the ends that
+still miss, the input colour unit's is a register into a macro, not a port.
+
+The earlier rounds follow, each on older RTL. The first was measured by
+``make pnr-large-<unit>`` and ``make pnr-small-<unit>`` with the
 settings of 37ce3c1 (894c4d6 for the front end, which adds its pin layers,
 c8eb4f4 for the blender, which adds the corrected register file abstract,
 and 5bb69d8 for the cache, which lowers its core utilization to 30 %), on

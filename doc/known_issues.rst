@@ -62,80 +62,49 @@ lines of the shipped RTL, each build             >= 90 %      large 97.5 %, smal
 branches of the shipped RTL, each build          >= 90 %      large 95.1 %, small 95.5 %, see below            ``make coverage``
 cover point bins hit or listed                   every bin    249 of 249 hit (see below)                       ``make coverage``
 coverage run time on 8 cores                     about 8 min  283 s (in the CI run of c780fdc)                 ``make coverage``
-600 MHz, unit by unit (synthesis estimate)       >= 0 ps      12 of 13 large units, output colour -5 ps;       ``make synth-<build>-<unit>`` (see below)
-                                                              small build whole not run on this RTL
-layout at 1,666 ps, WC and BC, routed, no DRC    every run    the 10 runs made meet (TNR at the large build's  ``make pnr-large-<unit>``, ``make pnr-small-<unit>``
-                                                              sizes, write DMA, geometry and front end on
-                                                              their current RTL); unpack, input colour,
-                                                              resampler and the small build whole not laid
-                                                              out; output colour laid out on older RTL (see
-                                                              below)
-routed netlists proved equal to the RTL          every run    8 of the 10 runs that met; output colour         ``make equiv-<build>-<unit>`` with ``EQUIV_NETLIST``
-                                                              (first attempt's netlist) and the large TNR
-                                                              gave no answer
+600 MHz, unit by unit (synthesis estimate)       >= 0 ps      every run of ``make synth`` at cacb645; small    ``make synth``, ``make synth-small-<unit>``
+                                                              cache 8 ps and resampler 28 ps on their new RTL
+layout at 1,666 ps, WC and BC, routed, no DRC    every run    12 of 13 meet; input colour misses BC hold by    ``make pnr-small-<unit>``, ``make pnr-large-<unit>``
+                                                              12.4 ps (best of three attempts, see below)
+routed netlists proved equal to the RTL          every run    not run on the current layouts                   ``make equiv-<build>-<unit>`` with ``EQUIV_NETLIST``
 ================================================ ============ ================================================ ==========================================
 
-* Synthesis: the colour arithmetic was rebuilt so that every multiply wider
-  than 16 x 18 bits is registered ``afl_mul`` partial products, no stage
-  holds a carry chain longer than 32 bits, and leading-one searches and
-  normalizing shifts have stages of their own (design notes, "Synthesis").
-  The results stay bit-identical. Input colour now meets the clock, with
-  18 ps to spare in the large build (``make synth-large-in_color`` at
-  c337c1a, 322,120 um2, 385,831 flops) and 35 ps at the small build's sizes
-  (``make synth-small-in_color``, 195,085 um2, 265,722 flops). The margin is
-  thin: two runs of the same matrix RTL with other tone map RTL missed by
-  58 ps and 180 ps, on carry chains of about 30 full adders inside the
-  fixed matrix (its 31-bit high sum) and the float matrix (a 26-bit
-  segment of the negated sum). Segments of about 20 bits would take those
-  paths away. Against ae49664 the unit has 28 % more flops and 14 % more
-  area, mostly the partial products and the longer delays beside them.
-* Output colour misses by 5 ps in the large build
-  (``make synth-large-out_color`` at 9796bf3, the landed RTL, 88,884 um2,
-  108,395 flops), inside OCSC1's fixed matrix on the high half of its sum
-  (``low_sum_q`` into ``sum_q``, 27 bits with the low half's carry). The
-  same output colour RTL met with 1 ps to spare at ff5dec3, before the LUT
-  lane split its adds at 24 bits, which moved the estimate's wires. The
-  small build's sizes meet with 6 ps to spare. This was the second attempt
-  of the new arithmetic, so the miss is listed at -5 ps. The unit has 32 %
-  more flops and 29 % more area than at ae49664. About 4,200 flops of the
-  float matrices' and 960 of the fixed matrices' bypass delays are never
-  used by output colour (OCSC0 keeps bypassed colours in its own delay and
-  OCSC1 is always enabled), but synthesis keeps them.
-* The TNR unit meets the clock with its edge registers, by 4 ps in the
-  large build (``make synth-large-tnr`` at 8c3593c, 137,704 um2, 90,239
-  flops) and 6 ps at the small build's sizes (``make synth-small-tnr`` at
-  53d8374).
-* The front end, geometry engine and write DMA meet the clock on their
-  current RTL (``make synth-large-<unit>`` at 76b3609, 45b8124 and
-  f01ea18): the front end with 71 ps, the write DMA with 26 and the
-  geometry engine with 3 ps, on the perspective lane's reciprocal product,
-  a path the fill change did not touch (30 ps on earlier RTL). The table
-  reader's cancel adds a path from ``pwrite`` into the reader's reservation
-  count, because an abort stops a table burst in the cycle of its APB
-  write. It was -87 ps in the netlist figure of one run and +103 ps in the
-  next, whose worst path is still ``pwrite`` into ``refused_q`` (-136 ps).
-  Computing both next counts and picking one with the issue decision would
-  shorten it. The write DMA's netlist figure is -48 ps (-44 before), from
-  the gather's burst queue into the order queue.
-* The other seven large-build units were synthesized at 217dcba, whose RTL
-  of those units is the landed RTL (``make synth-large-<unit>``): all meet,
-  the resampler with 31 ps, unpack 30, cache 3 and the rest as in the
-  design notes. At the small build's sizes unpack meets
-  with 1 ps and the resampler with 22 ps (173,683 um2, 223,145 flops). These
-  runs, the colour runs and the TNR runs are separate calls on commits with
-  the same RTL of each unit, not one ``make synth`` call.
-* The small build taken whole has not been synthesized on the landed RTL.
-  It missed by 59 ps at ae49664, in the resampler, on a coefficient register
-  of one component's dot into the products of another component of the
-  same lane, a path that every dot's own coefficient register has since
-  removed. That run took 75 minutes of wall time and 8.6 GB at its peak.
-* The input colour netlist figure is about -1,300 ps in every run of the
-  new arithmetic: synthesis merges the fixed matrix's input register with
-  the first register of its bypass delay, which then drives 122 loads before
-  layout buffers it. Output colour's netlist figure is -177 ps (large), from
-  the packer's item register through the emitter's take into the single
-  enable of every stage; an output skid buffer would start that enable from
+* Synthesis: one ``make synth`` call at cacb645 met the clock in every run
+  it makes (design notes, "Synthesis"), on 8 cores in 42 minutes with a
+  peak of 9.3 GB. The cache and the resampler have changed since; their
+  small-build runs meet on the new RTL (8 and 28 ps), and their large-build
+  runs and the small build whole have not been synthesized again. The
+  margins are thin in places: 0 ps for the tile scheduler and the small
+  output colour unit, 1 ps for small unpack and the small build whole, 3 to
+  4 ps for the large cache, geometry and TNR. The
+  estimate moves by tens of picoseconds with RTL changes elsewhere in a
+  unit, because synthesis picks ripple adders where it judges them fast
+  enough, so a later change can tip one of these below 0.
+* The small blender alone misses by 14 ps (``make synth-small-blender`` at
+  cacb645, on the FP16 dot's signed sum, ``aligned_q`` into
+  ``magnitude_q``). ``make synth`` leaves that run out, because layout takes
+  the blender at the large build's sizes, where it meets with 72 ps, and the
+  small build whole, which holds the same blender, meets. The FP16 dot's
+  products now leave their first stage as carry-save pairs (the first
+  attempt, which took the first-stage path from -17 ps), and a second
+  attempt, which added the halves of the signed sum for either carry, gave
+  -9 ps and was not kept. The best figure is -9 ps.
+* The input colour netlist figure is about -1,330 ps in every run:
+  synthesis merges the fixed matrix's input register with the first
+  register of its bypass delay, which then drives 122 loads before layout
+  buffers it. Output colour's netlist figure is -188 ps (large), from the
+  packer's item register through the emitter's take into the single enable
+  of every stage; an output skid buffer would start that enable from
   registers.
+* The front end's netlist figure is -136 ps, from ``pwrite`` into
+  ``refused_q``. The table reader's cancel adds a path from ``pwrite`` into
+  the reader's reservation count, because an abort stops a table burst in
+  the cycle of its APB write. Computing both next counts and picking one
+  with the issue decision would shorten it.
+* About 4,200 flops of the float matrices' and 960 of the fixed matrices'
+  bypass delays are never used by output colour (OCSC0 keeps bypassed
+  colours in its own delay and OCSC1 is always enabled), but synthesis
+  keeps them.
 
 * ``bus_moments``, ``mesh_moments`` and ``tnr_moments`` abort and reset the
   block during descriptor, mesh and TNR reads and with only writes in
@@ -258,44 +227,52 @@ routed netlists proved equal to the RTL          every run    8 of the 10 runs t
 Layout
 ------
 
-``make pnr`` does not pass. Ten runs meet both corners (TNR at the large
-build's sizes), and four were not made. The write DMA, geometry and front
-end were laid out again on their current RTL (76b3609) and their routed
-netlists proved equal to it. The output colour layout is of its RTL at
-ae49664; its RTL has changed since and it has not been laid out again. The
-other routed units were laid out on netlists of ae49664 (TNR of 8c3593c).
-The runs are listed in the layout section of the design notes.
+``make pnr`` fails: the small input colour unit misses BC hold by 12.4 ps.
+The other twelve runs meet both corners with no DRC violation. The input
+colour unit, the resampler and the cache were laid out again on the
+current RTL and settings; the other ten runs are of the netlists of
+``make synth`` at cacb645, whose RTL is unchanged, and were not laid out
+again after the later changes to ``pnr/config.mk``, which apply only to
+those three units. ``make pnr`` has not been run whole on the current
+commit. The design notes ("Layout") list every run and attempt.
 
-* The TNR unit at the large build's sizes, with its edge registers, meets
-  both corners with no DRC violation (``make pnr-large-tnr`` on the netlist
-  of 8c3593c, second attempt: WC setup 18.9 ps, WC hold 37.4, BC setup
-  761.0, BC hold 6.0, 831,132 cells, 23.9 minutes, 12.0 GB). It needs 15 ps
-  of hold kept in hand during repair: the first attempt missed BC hold by
-  2.2 ps on one path into a write FIFO macro. The small TNR rows of the
-  design notes (misses of -95.1 ps WC setup and -161.8 ps WC hold) are of
-  the RTL before the edge registers and of a unit that synthesis had
-  mostly removed; the small build has no TNR, so the unit is laid out at
-  the large build's sizes.
-* Not laid out: unpack (551,595 cells at the small build's sizes, which are
-  no smaller than the large build's), input colour (1,125,681 at the small
-  build's sizes, floorplan only), the resampler (1,097,357) and the small
-  build whole (3,748,446). Layout here peaks at 13 to 19 KB a synthesized
-  cell, so input colour and the resampler need 15 to 21 GB each and the
-  small build whole about 50 GB, against a machine of 23 GB that other runs
-  shared. Unpack was started last, at the end of the round, and was
-  stopped after global placement.
+* Input colour (``make pnr-small-in_color``), three attempts: the last
+  meets setup (WC 65.9 ps) and misses BC hold by 12.4 ps, from the read
+  pointer of a segment's wait FIFO into the address pins of its
+  ``fakeregfile_64x64``, after hold repair that keeps 15 ps in hand. The
+  attempt before it missed WC setup by 30.8 ps and BC hold by 1.6 ps. The
+  macro Liberty has one corner, so the macro's own hold at BC is the
+  typical figure. A fourth attempt was not made within the time of this
+  round.
+* The input colour unit and the resampler need hold padding of about their
+  clock trees' insertion delay (530 to 800 ps at WC) on every flop that
+  takes a port, because the layout constraints time the ports from the
+  ideal clock edge. Both use the platform's ``HB`` hold buffers for it
+  (``pnr/config.mk``), which the platform's own settings leave out. Their
+  layouts take 14.7 to 16.3 GB at their peak.
+* The resampler and the cache meet only with their new RTL (output and
+  configuration registered at the resampler's ports, slot fields
+  registered before the cache's stream sum). The cache meets WC setup by
+  53.8 ps and BC hold by 6.9 ps.
 * The small output colour unit meets both corners only with 80 ps of setup
   kept in hand during repair (``SETUP_SLACK_MARGIN``), because global
   routing made its clock tree about 60 ps later than placement had
   estimated.
-* The small cache (``make pnr-small-cache``) meets setup at WC by 8.8 ps
-  only, at a core utilization of 30 %, and took 7.8 GB at its peak.
+* A layout run keeps only its reports, logs, final netlist, constraints and
+  GDS; the stage databases are removed because the larger runs kept 15 to
+  35 GB each; those of the largest run must still fit on the disk while it
+  runs. The figures marked "not kept" in the design notes were lost with
+  the run folders of that round before they were read.
+* The routed netlists of this round have not been proved equal to the RTL
+  (``make equiv-<build>-<unit>`` with ``EQUIV_NETLIST``), and ``make gate``
+  has not been run on the current small-build netlist.
 * The small blender (``make pnr-small-blender``) routes only because the
   flow reads a corrected copy of the ``fakeregfile_128x64`` LEF, whose VDD
   and VSS stripes on M4 are shortened by 0.048 um at each end to clear the
   signal pins by the 0.072 um that wide metal needs. The platform's own
   abstract breaks that rule at its pins, so a memory delivered with it
-  would need the same change from its supplier before tape-out.
+  would need the same change from its supplier before tape-out. ``make
+  pnr`` lays the blender out at the large build's sizes.
 * The macros have one Liberty view, at 0.7 V and 25 C, which both corners
   use. Paths through a macro are therefore not timed at the SS or FF
   corner of the macro itself.
@@ -309,15 +286,15 @@ The runs are listed in the layout section of the design notes.
   floorplan hook removes the ports that reach no cell.
 * The layout constraints give each input its delay from the ideal clock
   edge, while after the clock tree the capturing flops see the propagated
-  clock. An input path therefore gains the tree's insertion delay (about
-  300 to 490 ps) in setup and loses it in hold. In the chip the flop that
-  drives the input sits on the same tree, so setup of input cones is
-  judged too kindly and hold too strictly. We found this by reasoning and
-  have not measured it. Units that keep logic behind an input, such as the
-  TNR unit's row address cones, are the ones affected.
+  clock. An input path therefore gains the tree's insertion delay (300 to
+  800 ps) in setup and loses it in hold. In the chip the flop that drives
+  the input sits on the same tree, so setup of input cones is judged too
+  kindly and hold too strictly. We found this by reasoning and have not
+  measured it; the constraints stay as the requirements set them.
 * Every unit is laid out alone, with its ports timed against a fifth of the
-  period. No layout joins the units, so the wires between them and the
-  clock tree across the block are not timed.
+  period. The small build whole (about 4 million cells) is not laid out,
+  because it would need about 60 GB. No layout joins the units, so the
+  wires between them and the clock tree across the block are not timed.
 
 Not built yet
 -------------
@@ -688,6 +665,9 @@ Weaknesses found by reasoning or review
   is safe only while no quad is in the unit at a job start, which the
   unit's checker asserts (``a_empty_at_start``). The gap inverses of the
   tone map are now ready 28 clocks after the start.
+* The resampler registers the whole configuration port where it enters,
+  so it too sees each job one clock late, and relies on no request being in
+  the unit at a job start. Its checker does not assert this yet.
 * Output colour registers its output settings and TNR enable where they
   enter, and its job constants (threshold, lane steps, run start) a clock
   after that, so it too relies on no quad being in the unit in the first
