@@ -156,18 +156,19 @@ PNR_RUNS ?= small-in_color small-resampler large-tnr small-unpack small-cache sm
 # Every run is tried, and the report then covers them all, failed ones included
 .PHONY: pnr
 pnr_missing = $(filter-out $(foreach run,$(PNR_RUNS),$(lastword $(subst -, ,$(run)))),$(SYNTH_UNITS))
+# The table of every run in PNR_RUNS; its status is that of the report
+pnr_report = $(PYTHON) pnr/report.py $(addprefix build/pnr/,$(subst -,/,$(PNR_RUNS))) > build/pnr/report.rst; \
+  status=$$?; cat build/pnr/report.rst
 pnr: | build
 	@$(if $(pnr_missing),echo "pnr: no layout run for $(pnr_missing)"; exit 1)
 	@mkdir -p build/pnr
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS)); runs=$$?; \
-	  $(PYTHON) pnr/report.py $(addprefix build/pnr/,$(subst -,/,$(PNR_RUNS))) > build/pnr/report.rst; \
-	  status=$$?; cat build/pnr/report.rst; [ $$runs -eq 0 ] && [ $$status -eq 0 ]
+	  $(pnr_report); [ $$runs -eq 0 ] && [ $$status -eq 0 ]
 
 # The same table from the runs as they stand, laying nothing out
 .PHONY: pnr-report
 pnr-report:
-	@$(PYTHON) pnr/report.py $(addprefix build/pnr/,$(subst -,/,$(PNR_RUNS))) > build/pnr/report.rst; \
-	  status=$$?; cat build/pnr/report.rst; exit $$status
+	@$(pnr_report); exit $$status
 
 pnr-large-%: | build
 	$(call pnr_run,$(synth_top),build/pnr/$(synth_build)/$*,$(PNR_NETLISTS)/$(synth_build)/$*/netlist.v)

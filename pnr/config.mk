@@ -57,7 +57,8 @@ endif
 # resampler's first layout stopped on the same kind of hold ends, 15,520 of
 # them behind its stream and table inputs. A larger die and a lower density
 # leave the padding room there.
-ifneq ($(filter $(DESIGN_NAME),afl_syn_in_color afl_syn_resampler),)
+AFL_PORT_HOLD_DESIGNS = afl_syn_in_color afl_syn_resampler
+ifneq ($(filter $(DESIGN_NAME),$(AFL_PORT_HOLD_DESIGNS)),)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.50
 endif
@@ -83,8 +84,7 @@ endif
 # input colour unit and the resampler take them for their padding from the
 # ports; the other small cells stay out, and the clock trees are built from
 # the same buffers and inverters as before.
-AFL_HOLD_CELLS_DESIGNS = afl_syn_in_color afl_syn_resampler
-ifneq ($(filter $(DESIGN_NAME),$(AFL_HOLD_CELLS_DESIGNS)),)
+ifneq ($(filter $(DESIGN_NAME),$(AFL_PORT_HOLD_DESIGNS)),)
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2*_ASAP7* *xp33_ASAP7* *xp5_ASAP7* \
   *xp75_ASAP7* AOI31xp67_ASAP7* OAI31xp67_ASAP7* INVxp67_ASAP7* NAND2xp67_ASAP7* \
   NOR2xp67_ASAP7* SDF* ICG*
@@ -119,7 +119,7 @@ endif
 # The resampler's second layout missed WC hold by 4.6 ps from a coefficient
 # register file, and its output ready port has the same kind of path as the
 # input colour unit's, so it keeps the same margins.
-ifneq ($(filter $(DESIGN_NAME),afl_syn_in_color afl_syn_resampler),)
+ifneq ($(filter $(DESIGN_NAME),$(AFL_PORT_HOLD_DESIGNS)),)
 export SETUP_SLACK_MARGIN = 120
 export HOLD_SLACK_MARGIN = 15
 endif
